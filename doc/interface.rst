@@ -1,0 +1,720 @@
+Interface specification
+=======================
+
+Imphal-FMCW turns chirp profiles and a chirp table into a modulus stream for
+the multi-modulus divider of a 19.0 to 20.25 GHz PLL, places every transmit
+and receive event on its PFD cycle, and learns a per-profile predistortion
+table from a delay-line beat signal. This document specifies everything that
+is visible at the ports and registers. It is complete enough to write a
+reference model from, and the testbench's model is written from it alone.
+
+Clocking and reset
+------------------
+
+The block has one clock, ``clk_i`` at 480 MHz, and one reset, ``rst_ni``.
+The reset is asserted asynchronously and must be released synchronously to
+``clk_i`` by the integrator's reset synchronizer. There is one clock domain,
+so a reset always resets the whole block.
+
+``pfd_stb_i`` is high for exactly one clock in three. It is aligned to the
+divider's reference edge. A *PFD edge* is a rising edge of ``clk_i`` at which
+``pfd_stb_i`` is sampled high. *PFD cycle n* is the interval from PFD edge n
+to PFD edge n+1, so it contains three rising edges: PFD edge n and the two
+edges after it. Every PFD-rate output (``div_mod_o``, ``chirp_start_o``,
+``tx_en_o``, ``adc_valid_o``, ``tx_phase_o``) is registered and changes only
+at PFD edges.
+
+While ``rst_ni`` is low:
+
+* ``pready_o`` and ``pslverr_o`` are low and no transfer is accepted,
+* ``chirp_start_o``, ``tx_en_o``, ``adc_valid_o``, ``tx_phase_o`` and
+  ``irq_o`` are low,
+* ``div_mod_o`` is 118, the integer part of the ``PARK`` reset value,
+* no monitor sample is taken.
+
+The first PFD edge after the reset is released is PFD edge 0 of the lead
+timeline (see `Timelines`_). Table RAM contents are undefined after reset.
+Every register returns to its reset value.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 480 MHz clock, three times the PFD rate
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously
+   * - ``pfd_stb_i``
+     - in
+     - 1
+     - PFD strobe, high one clock in three
+   * - ``sync_i``
+     - in
+     - 1
+     - frame sync from the reference domain, meets setup and hold at the pin
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, accepted and not decoded
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero outside a completing read
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error, valid with ``pready_o``
+   * - ``mon_valid_i``
+     - in
+     - 1
+     - monitor ADC sample strobe, at most once every 12 clocks
+   * - ``mon_i_i``, ``mon_q_i``
+     - in
+     - 16
+     - beat sample, two's complement
+   * - ``div_mod_o``
+     - out
+     - 8
+     - divider modulus, presented one PFD cycle ahead
+   * - ``chirp_start_o``
+     - out
+     - 1
+     - high for the first PFD cycle of every chirp
+   * - ``tx_en_o``
+     - out
+     - 16
+     - transmitter enables, the profile's TX mask during the ramp
+   * - ``adc_valid_o``
+     - out
+     - 1
+     - receive ADC window
+   * - ``tx_phase_o``
+     - out
+     - 128
+     - 16 phase words of 8 bits, transmitter t in bits 8t+7:8t
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the sticky flags enabled in ``IRQ_EN``, registered
+
+Timelines
+---------
+
+The output timeline is the divider's. Output PFD cycle n is the cycle in which
+the divider counts with modulus n. Every event output is asserted during the
+output cycle it belongs to. The modulus for cycle n is driven on ``div_mod_o``
+during cycle n-1.
+
+Inside, the sequencer, ramp, predistortion and modulator work in a lead
+timeline that runs exactly D = 9 PFD cycles ahead. The frequency control word
+(FCW) of lead cycle L sets the modulus of output cycle L + 9, which appears on
+``div_mod_o`` during PFD cycle L + 8. In the rest of this document a cycle
+index belongs to the output timeline unless it says *lead*.
+
+Chirps and frames
+-----------------
+
+A frame runs the active chirp table's entries ``first`` to ``last`` in order,
+``loops`` times. Each entry names a profile. A chirp is an idle phase, a ramp
+and a return:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Length in PFD cycles
+   * - idle
+     - ``max(idle + jitter, 64)``
+   * - ramp
+     - ``max(ramp, 64)``
+   * - return
+     - ``max(return, 8)``
+
+A length below its minimum is raised to it and sets the configuration flag,
+once per chirp that needed it. The next chirp's idle follows the return
+directly. A frame ends with the last return of its last loop.
+
+Each cycle of a chirp has a ramp-relative index k: idle cycles count
+``-idle_len`` to ``-1``, ramp cycles 0 to ``ramp_len - 1`` and return cycles
+``ramp_len`` to ``ramp_len + return_len - 1``.
+
+Event outputs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - High during
+   * - ``chirp_start_o``
+     - the first idle cycle of every chirp
+   * - ``tx_en_o``
+     - ramp cycles (k from 0 to ``ramp_len - 1``), equal to the profile's
+       ``tx_mask``, zero elsewhere
+   * - ``adc_valid_o``
+     - ramp cycles with ``adc_start <= k < adc_start + adc_len`` and
+       ``k < ramp_len``
+   * - ``tx_phase_o``
+     - changes at each chirp start to the chirp's phase-code entry, and holds
+       between chirps and after a frame
+
+Sync and arming
+~~~~~~~~~~~~~~~
+
+Setting ``CTRL.arm`` lets the sequencer wait for a sync event. With
+``sync_src`` = 0 the event is a rising edge on ``sync_i``. With ``sync_src`` = 1
+it is a write of 1 to ``CTRL.trigger``.
+
+If ``sync_i`` is first seen high at any of the three rising edges of output
+cycle P (the edge before it having seen it low), ``chirp_start_o`` of the
+frame's first chirp is high during output cycle P + 12. For a trigger write,
+P is the cycle that contains the edge at which the write completes. The
+latency is the same for every frame and on every chip that shares the strobe.
+
+``FRAME_COUNT.count`` frames run, each started by its own sync event. When
+the last has ended, ``CTRL.arm`` clears. A count of zero runs frames until
+``arm`` is cleared by software. Clearing ``arm`` lets a running frame finish
+and then stops.
+
+A sync event while a frame is busy is ignored and sets the sync-during-frame
+flag. A frame is busy from the event that started it to the end of its last
+return in the output timeline. A sync event while not armed is ignored
+without a flag.
+
+Frequency control word
+----------------------
+
+The FCW is unsigned with 39 bits: 7 integer bits, 24 fraction bits and 8 bits
+below the fraction, so N = FCW / 2^32. The profile's ``start`` register holds
+FCW bits 38:8. A chirp's start word is
+
+  S = sat(start x 2^8 + offset x 2^16)
+
+where ``offset`` is the chirp entry's signed offset and sat() clamps to
+0 .. 2^39 - 1. The FCW of each lead cycle of a chirp is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - FCW
+   * - idle
+     - F = S
+   * - ramp cycle k
+     - F_k = sat(F_(k-1) + slope), with F_(-1) = S, so F_k = S + k x slope
+       while in range
+   * - return cycle 0
+     - E = sat(F_(ramp_len-1) + slope), the exact end value S + ramp_len x slope
+   * - return cycle r > 0
+     - R_r = R_(r-1) moved toward S_next by ``ret_step``, and equal to S_next
+       once the distance is at most ``ret_step``
+
+``slope`` is signed in units of FCW LSB (2^-32 of N) per PFD cycle, so
+negative slopes give down-chirps and zero gives CW. S_next is the start word
+of the next chirp of the frame. For the frame's last chirp it is the start
+word of the frame's first chirp. A return that does not reach S_next leaves a
+step at the next idle.
+
+Outside frames the FCW holds its last value. After reset it is
+``PARK`` x 2^8. A write to ``PARK`` while no frame runs in the lead timeline
+sets the held value from the first PFD edge after the write completes.
+
+Every saturation in this section sets the modulus range flag.
+
+Predistortion
+-------------
+
+Each profile p has a table T_p of 256 signed 18-bit entries in units of
+2^-22 of N (38.1 Hz at the VCO, 153 Hz at RF) and an index step
+``pd_step`` = 255 x 2^24 / ramp, in 8.24 format, computed by firmware.
+
+The window of a chirp with ``pd_en`` set covers lead cycles with
+``-advance <= k < ramp_len - advance``, where ``advance`` is
+``CAL_ADVANCE``. At window cycle w = k + advance, the position is
+x = w x ``pd_step`` (32 bits, no overflow for a correct step), i = x[31:24],
+f = x[23:14] and
+
+  d = T[min(i + 1, 255)] - T[i]  (19 bits signed)
+
+  c = T[i] + floor(d x f / 2^10)
+
+Outside the window, or with ``pd_en`` clear, c = 0. The corrected FCW is
+sat(F + c x 2^10), and its saturation sets the modulus range flag. The
+table of the profile's active bank is used.
+
+``advance`` has 6 bits and the minimum idle is 64 cycles, so the window never
+crosses a chirp boundary.
+
+Tables and banks
+~~~~~~~~~~~~~~~~
+
+Each profile has two banks. ``PD_STATUS.sel[p]`` names the active bank, which
+predistortion reads. Software and the calibration engine write only the other,
+shadow, bank. A swap request (a write of 1 to ``PD_SWAP`` bit p, or the
+calibration engine) sets ``pend[p]``. A pending swap is applied, toggling
+``sel[p]`` and clearing ``pend[p]``:
+
+* inside a lead frame, at the first cycle of the next chirp (its first idle
+  cycle); a request made in that same cycle waits for the following chirp,
+* outside a lead frame, within 4 clocks of the request.
+
+While ``pend[p]`` is set, a bus write to p's shadow bank ends with PSLVERR. A
+second request for p while ``pend[p]`` is set merges with the first and sets
+the bank-swap collision flag. A bus write to a bank that is active ends with
+PSLVERR. While calibration is enabled for profile p (``CAL_CTRL.en`` = 1 and
+``CAL_CTRL.profile`` = p), bus writes to either bank of p and bus swap requests
+for p end with PSLVERR and change nothing. Reads of either bank are always
+allowed.
+
+Modulator
+---------
+
+The modulator is a MASH 1-1-1 with 24-bit accumulators. Its input for lead
+cycle L is u = N x 2^24 + F, the corrected FCW's bits 38:8 (N the integer
+part, F the 24-bit fraction). With d[L] the dither bit and all registers zero
+after reset:
+
+  a1[L] = (a1[L-1] + F[L]) mod 2^24, c1[L] its carry
+
+  a2[L] = (a2[L-1] + a1[L] + d[L]) mod 2^24, c2[L] its carry
+
+  a3[L] = (a3[L-1] + a2[L]) mod 2^24, c3[L] its carry
+
+  y[L] = c1[L] + c2[L] - c2[L-1] + c3[L] - 2 c3[L-1] + c3[L-2]
+
+  m[L] = min(max(N[L] + y[L], MOD_MIN), MOD_MAX)
+
+and m[L] is the modulus of output cycle L + 9. y is in -3 .. 4. Adding the
+dither bit at the second accumulator gives the same shaped dither as adding
+d[L] - d[L-1] to the first stage, while every carry stays 0 or 1. Unclamped
+moduli obey, bit-exact,
+
+  2^24 x m[L] = u[L] + d[L] - d[L-1] - (a3[L] - 3 a3[L-1] + 3 a3[L-2] - a3[L-3])
+
+A clamped modulus sets the modulus range flag. With dither off and F = 0 the
+modulus is N on every cycle.
+
+The dither bit is d[L] = s_L[0] when ``MASH_CTRL.dither_en`` is set and 0
+otherwise. s is a 23-bit LFSR, s_(L+1) = {s_L[21:0], s_L[22] ^ s_L[17]}. It
+steps once every lead cycle whether dither is on or not. s_0 is the reset
+value of ``MASH_SEED``. A write to ``MASH_SEED`` sets s to the written value
+(zero is replaced by 1) for the first lead cycle that starts after the write
+completes. ``MASH_CTRL`` and ``MOD_LIMITS`` likewise take effect from the
+first lead cycle that starts after the write completes.
+
+Linearity monitor
+-----------------
+
+The monitor takes 16-bit I/Q samples of the delay-line beat. A sample is
+*eligible* when calibration is enabled and the output-timeline cycle in which
+it arrives belongs to a chirp of ``CAL_CTRL.profile`` in its idle or ramp.
+Other samples are ignored. A sample less than 12 clocks after the previous
+``mon_valid_i`` sets the monitor flag and is dropped.
+
+For each eligible sample the monitor computes the phase, an 18-bit unsigned
+angle where 2^18 is a full turn, with an error of at most 3 LSB against
+double-precision ``atan2(Q, I)`` for every vector whose magnitude is above
+1/64 of full scale (512), and the magnitude in input LSB. A magnitude below
+``MON_CFG.min_mag`` rejects the sample.
+
+Let k be the sample's ramp-relative index at arrival and
+k_m = k - ``MON_LATENCY`` the index of the RF it measured. For an accepted
+sample that is not the first accepted sample of its chirp, the slope error is
+a signed value with 8 fraction bits (units of 2^-8 phase LSB):
+
+  e_s = floor(v / 2^8), v = ((phase - last) x 2^16 - m x b) taken modulo 2^34
+  as a signed 34-bit value
+
+where ``last`` is the phase of the previous accepted sample of the chirp, m
+counts eligible samples since it (1 if none was rejected), and b is
+``CAL_BEAT_NOM`` when k_m >= 0 and 0 when k_m < 0. Subtracting the expected
+advance before the wrap keeps a gap of several samples correct while the true
+deviation stays under half a turn. The first accepted sample of a chirp has
+e_s = 0.
+
+More than ``MON_CFG.max_gap`` rejected samples in a row end the measurement of
+that chirp: no further sample of the chirp is used and the monitor flag is
+set.
+
+Calibration
+-----------
+
+The calibration engine works on profile ``CAL_CTRL.profile``. It accumulates
+per chirp and updates the shadow bank once every K = ``CAL_CTRL.chirps``
+chirps.
+
+Running error
+~~~~~~~~~~~~~
+
+Per chirp the engine keeps a running phase error P. Accepted samples with
+k_m < -advance, taken before the predistortion window opens while the loop is
+settled, set P = 0. Every later accepted sample adds its slope error,
+P = P + e_s. If the chirp has no accepted sample before the window, P starts
+at zero on its first accepted sample. The frequency error in table LSB is
+
+  e = floor(P x ``CAL_SCALE`` / 2^16)
+
+Binning
+~~~~~~~
+
+A sample with k_m >= 0 has table position x = k_m x ``pd_step`` (8.24).
+Samples with x >= 255 x 2^24 are dropped. With i = x[31:24] and
+
+  w = floor(e x ``pd_step`` / 2^22)
+
+the engine adds w to accumulator G[i] and to G[i+1]. Every G starts each pass
+at zero. Accepted samples with ``adc`` set also add e^2 to a square sum and
+one to a count, and every accepted sample with k_m >= 0 adds e_s to a slope
+sum and one to a slope count.
+
+Pass
+~~~~
+
+A pass is K chirps of the calibrated profile that started after the later of
+the enable, the last swap of that profile, and the previous pass's end. When
+the K-th chirp's ramp has ended and its samples have been binned:
+
+#. If the count is below ``CAL_MIN_SAMPLES``, the pass is discarded. The
+   table, the previous rms and the previous-valid bit are not changed. The
+   result is *discarded*.
+#. Otherwise rms = floor(sqrt(floor(square sum / count))) and the mean slope
+   error is floor(slope sum / slope count), with 8 fraction bits, reported in ``CAL_RMS`` and
+   ``CAL_MEAN``. If rms < ``CAL_CONV_THR``, the converged flag is set.
+#. If the previous-valid bit is set and rms > 2 x the previous rms, the
+   diverged flag is set, a swap of the profile is requested, which restores
+   the table that was active before the last update, and the engine stops
+   until ``CAL_CTRL.en`` is cleared and set again. The result is *diverged*.
+#. Otherwise, unless ``CAL_CTRL.freeze`` is set, every node is written to the
+   shadow bank as T'[i] = sat18(T[i] - round(G[i] / 2^mu)), where
+   round(v / 2^mu) = floor((v + 2^(mu-1)) / 2^mu) for mu > 0 and T is the
+   active bank, and a swap is requested. The result is *updated*.
+#. The previous rms is set to rms. The previous-valid bit is set if the pass
+   ended in an update swap and cleared otherwise (a frozen pass clears it).
+
+Every pass that reaches step 2 or is discarded sets the pass-done flag and
+increments ``CAL_PASSES``.
+
+The previous-valid bit is also cleared when calibration is enabled, when
+``CAL_CTRL.profile`` changes, on a commit and on any bus write or bus swap
+request that touches the calibrated profile's table. Clearing
+``CAL_CTRL.en``, changing ``CAL_CTRL.profile`` or applying a commit ends a pass
+in progress without a result or swap. An update takes at most 900 clocks, plus one clock for every bus access
+to a bank RAM during it. The
+learned slope is only as accurate as ``CAL_BEAT_NOM``, and ``CAL_MEAN``
+reports the residual so that software can trim it.
+
+Configuration and commit
+------------------------
+
+Profiles, the chirp table, the phase-code table, ``FRAME_RANGE``,
+``FRAME_LOOPS``, ``FRAME_COUNT`` and ``CAL_ADVANCE`` are double-buffered.
+Software writes the shadow copy and then writes 1 to ``CTRL.commit``. From then
+until the commit is applied, ``CTRL.commit`` reads 1 and every write to the
+shadow configuration ends with PSLVERR and changes nothing.
+
+A commit is applied between frames:
+
+* when no frame is busy in the lead timeline, as soon as possible,
+* otherwise at the end of the running frame in the lead timeline.
+
+Before it applies a commit, the sequencer fetches the next frame's first
+entry and phase code from the shadow tables. It then copies every shadow
+register to its active copy and swaps the roles of the two chirp tables and of
+the two phase-code tables, in one clock. After a commit the shadow tables hold
+the previous active tables, so software rewrites every entry it uses. A sync
+event that starts a frame while that fetch is in progress starts the frame on
+the old configuration, and the commit waits for the end of that frame.
+
+After reset no configuration is valid. A write that sets ``CTRL.arm`` before
+the first commit has been applied is refused: ``arm`` stays clear and the
+configuration flag is set. A write that sets ``arm`` and ``commit`` together
+applies the commit first and sets ``arm`` when it is applied.
+
+APB behaviour
+-------------
+
+Every access takes at least one wait state: ``pready_o`` is low in the first
+clock of the access phase. Register accesses complete in the second clock.
+Table reads and writes complete within 12 clocks, once the RAM is free.
+
+An access ends with PSLVERR and changes nothing when it:
+
+* addresses an unmapped word,
+* writes a table word with ``pstrb_i`` other than 4'b1111,
+* writes a read-only register (``ID``, ``STATUS``, counters, calibration
+  status, active profiles),
+* writes the shadow configuration while a commit is pending,
+* writes a predistortion bank that is active, or shadow and pending, or owned
+  by the calibration engine, or requests a swap of a profile owned by it.
+
+Register writes honour ``pstrb_i`` byte by byte. Reserved bits read 0.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - sequencer fetch and bus access to a chirp or phase-code RAM
+     - the fetch goes first, the bus access waits
+   * - predistortion reads and calibration or bus access to a bank RAM
+     - predistortion goes first, then the bus, then calibration
+   * - swap request in the chirp-start cycle
+     - waits for the next chirp start
+   * - two swap requests for one profile
+     - merged, collision flag set
+   * - sync event and commit apply in one clock
+     - the frame starts on the old configuration, the commit waits for its end
+   * - ``arm`` and ``commit`` in one write
+     - commit applied first, then armed
+   * - a unit setting a flag and a bus write clearing it in one clock
+     - the flag stays set
+   * - ``arm`` cleared while a frame runs
+     - the frame finishes, no further frame starts
+   * - partial entry (words written without the last word)
+     - staged only, the RAM is unchanged; reads return the RAM
+
+Register map
+------------
+
+All registers are 32 bits. Fields are listed from bit 0. RW fields reset to
+the value given, others to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 68
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 0x494D4601
+   * - 0x004
+     - CTRL
+     - RW
+     - 0 ``arm``; 1 ``sync_src`` (0 pin, 1 trigger); 2 ``commit`` (write 1,
+       reads 1 while pending); 3 ``trigger`` (write 1, reads 0)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0 armed; 1 waiting for sync; 2 frame busy in the lead timeline;
+       3 frame busy in the output timeline; 4 commit pending;
+       5 configuration valid; 6 calibration busy
+   * - 0x00C
+     - FLAGS
+     - W1C
+     - 0 modulus range; 1 bank-swap collision; 2 sync during frame;
+       3 configuration; 4 calibration diverged; 5 calibration converged;
+       6 monitor; 7 calibration pass done
+   * - 0x010
+     - IRQ_EN
+     - RW
+     - 7:0 enable per flag
+   * - 0x014
+     - FRAME_RANGE
+     - shadow
+     - 7:0 ``first``; 15:8 ``last`` (``last`` below ``first`` runs ``first``
+       alone and sets the configuration flag at commit)
+   * - 0x018
+     - FRAME_LOOPS
+     - shadow
+     - 15:0 ``loops``, 1 to 65,535 (0 is taken as 1 and sets the
+       configuration flag at commit); reset 1
+   * - 0x01C
+     - FRAME_COUNT
+     - shadow
+     - 15:0 frames per arm, 0 for until disarmed; reset 1
+   * - 0x020
+     - FRAME_CTR
+     - RO
+     - frames started since ``arm`` was last set, output timeline
+   * - 0x024
+     - CHIRP_CTR
+     - RO
+     - chirps started since ``arm`` was last set, output timeline
+   * - 0x028
+     - PARK
+     - RW
+     - 30:0 parking FCW bits 38:8; reset 118 x 2^24 + 0xC00000
+   * - 0x02C
+     - MASH_CTRL
+     - RW
+     - 0 ``dither_en``; reset 0
+   * - 0x030
+     - MASH_SEED
+     - RW
+     - 22:0 LFSR seed; reset 0x01ACE5
+   * - 0x034
+     - MOD_LIMITS
+     - RW
+     - 7:0 ``MOD_MIN``, reset 115; 15:8 ``MOD_MAX``, reset 131
+   * - 0x040
+     - CAL_CTRL
+     - RW
+     - 0 ``en``; 1 ``freeze``; 6:4 ``profile``; 11:8 ``mu`` (mu = 2^-mu);
+       23:16 ``chirps`` K (0 is taken as 1); reset mu 4, chirps 8
+   * - 0x044
+     - CAL_ADVANCE
+     - shadow
+     - 5:0 predistortion advance in PFD cycles
+   * - 0x048
+     - CAL_SCALE
+     - RW
+     - 15:0 signed, 8 fraction bits, table LSB per phase LSB
+   * - 0x04C
+     - CAL_BEAT_NOM
+     - RW
+     - 31:0 signed, 16 fraction bits, expected phase advance per sample
+   * - 0x050
+     - CAL_CONV_THR
+     - RW
+     - 17:0 convergence threshold in table LSB
+   * - 0x054
+     - CAL_MIN_SAMPLES
+     - RW
+     - 15:0 fewest ADC-window samples for a valid pass; reset 64
+   * - 0x058
+     - CAL_STATUS
+     - RO
+     - 0 busy; 1 previous valid; 2 stopped after divergence;
+       5:4 last result (0 none, 1 updated, 2 discarded, 3 diverged)
+   * - 0x05C
+     - CAL_RMS
+     - RO
+     - 17:0 rms of the last valid pass in table LSB
+   * - 0x060
+     - CAL_MEAN
+     - RO
+     - 31:0 signed mean slope error of the last valid pass, 8 fraction bits
+   * - 0x064
+     - CAL_PASSES
+     - RO
+     - 15:0 passes completed since enable
+   * - 0x070
+     - MON_CFG
+     - RW
+     - 15:0 ``min_mag``; 23:16 ``max_gap``; reset 512 and 8
+   * - 0x074
+     - MON_LATENCY
+     - RW
+     - 7:0 delay from RF to the monitor's input (delay line and ADC) in PFD
+       cycles
+   * - 0x080
+     - PD_SWAP
+     - WO
+     - 7:0 write 1 to request a swap of profile p; reads 0
+   * - 0x084
+     - PD_STATUS
+     - RO
+     - 7:0 ``sel``; 15:8 ``pend``
+   * - 0x100
+     - PROFILE[p]
+     - shadow
+     - 8 words at 0x100 + 32p, see below
+   * - 0x200
+     - ACTIVE[p]
+     - RO
+     - the active copy of PROFILE[p], same layout
+   * - 0x1000
+     - CHIRP[j]
+     - shadow
+     - 2 words at 0x1000 + 8j, see below
+   * - 0x2000
+     - PCODE[j]
+     - shadow
+     - 4 words at 0x2000 + 16j, see below
+   * - 0x4000
+     - PDTAB
+     - table
+     - word at 0x4000 + 4 x (2048 b + 256 p + i): bank b, profile p, entry i,
+       17:0 signed, read sign-extended
+
+Profile words
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - START
+     - 30:0 FCW bits 38:8 (N x 2^24 + fraction)
+   * - 0x04
+     - SLOPE
+     - 31:0 signed, FCW LSB per PFD cycle
+   * - 0x08
+     - TIMING
+     - 15:0 ``idle``; 31:16 ``ramp``
+   * - 0x0C
+     - RETURN
+     - 15:0 ``return`` length
+   * - 0x10
+     - RET_STEP
+     - 31:0 return step, FCW LSB per PFD cycle
+   * - 0x14
+     - ADC
+     - 15:0 ``adc_start``; 31:16 ``adc_len``
+   * - 0x18
+     - TX
+     - 15:0 ``tx_mask``; 16 ``pd_en``
+   * - 0x1C
+     - PD_STEP
+     - 31:0 index step, 8.24
+
+Chirp and phase-code entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A chirp entry has two words. Word 0 holds ``offset`` (15:0, signed, in units
+of 2^16 FCW LSB), ``jitter`` (23:16, idle cycles added) and ``pcode``
+(31:24, phase-code index). Word 1 holds ``profile`` (2:0).
+
+A phase-code entry has four words. Word w holds the phase words of
+transmitters 4w to 4w+3, transmitter 4w+b in bits 8b+7:8b.
+
+Because the RAMs have no write mask, an entry is written through a staging
+register. A write of any word but the last stores that word in the staging
+register of its table and leaves the RAM unchanged. A write of the last word
+(word 1 of a chirp entry, word 3 of a phase code) writes the whole entry, with
+the earlier words taken from the staging register, whatever entry they were
+written for. The staging register keeps its value, so rewriting the last word
+alone updates an entry with the staged words. Reads return the RAM of the
+shadow table, never the staging register. The staging registers reset to zero.

@@ -1,0 +1,14 @@
++incdir+${IMF_ROOT}/rtl
+${IMF_ROOT}/rtl/imf_pkg.sv
+${IMF_ROOT}/rtl/imf_sync.sv
+${IMF_ROOT}/rtl/imf_ram_sp.sv
+${IMF_ROOT}/rtl/imf_regs.sv
+${IMF_ROOT}/rtl/imf_seq.sv
+${IMF_ROOT}/rtl/imf_ramp.sv
+${IMF_ROOT}/rtl/imf_pd.sv
+${IMF_ROOT}/rtl/imf_mash.sv
+${IMF_ROOT}/rtl/imf_evt.sv
+${IMF_ROOT}/rtl/imf_cordic.sv
+${IMF_ROOT}/rtl/imf_mon.sv
+${IMF_ROOT}/rtl/imf_cal.sv
+${IMF_ROOT}/rtl/imf_top.sv
