@@ -564,11 +564,12 @@ the value given, others to zero.
    * - 0x020
      - FRAME_CTR
      - RO
-     - frames started since ``arm`` was last set, output timeline
+     - frames started since reset, output timeline, wraps
    * - 0x024
      - CHIRP_CTR
      - RO
-     - chirps started since ``arm`` was last set, output timeline
+     - chirps started in the current or last frame, output timeline, cleared
+       at each frame's first chirp start and then counting it
    * - 0x028
      - PARK
      - RW
