@@ -503,6 +503,9 @@ Concurrent requests
      - commit applied first, then armed
    * - a unit setting a flag and a bus write clearing it in one clock
      - the flag stays set
+   * - the end of the last counted frame clearing ``arm`` and a write or
+       commit apply setting it, in one clock
+     - ``arm`` is set
    * - ``arm`` cleared while a frame runs
      - the frame finishes, no further frame starts
    * - partial entry (words written without the last word)

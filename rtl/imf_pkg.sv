@@ -246,6 +246,7 @@ package imf_pkg;
   // Calibration result reported to the register file
   typedef struct packed {
     logic                   busy;
+    logic                   stopped;
     logic                   prev_valid;
     logic [1:0]             result;
     logic [15:0]            passes;
@@ -309,6 +310,7 @@ package imf_pkg;
   // Sequencer to ramp, owned by the sequencer and ramp pair
   typedef struct packed {
     imf_fcw_t                 start;
+    logic                     start_sat;
     imf_fcw_t                 next_start;
     logic signed [SlopeW-1:0] slope;
     logic [RetStepW-1:0]      ret_step;
