@@ -4,6 +4,7 @@ ${IMF_ROOT}/rtl/imf_sync.sv
 ${IMF_ROOT}/rtl/imf_ram_sp.sv
 ${IMF_ROOT}/rtl/imf_regs_tab.sv
 ${IMF_ROOT}/rtl/imf_regs.sv
+${IMF_ROOT}/rtl/imf_seq_prep.sv
 ${IMF_ROOT}/rtl/imf_seq.sv
 ${IMF_ROOT}/rtl/imf_ramp.sv
 ${IMF_ROOT}/rtl/imf_pd.sv
@@ -14,5 +15,6 @@ ${IMF_ROOT}/rtl/imf_mon.sv
 ${IMF_ROOT}/rtl/imf_cal_div.sv
 ${IMF_ROOT}/rtl/imf_cal_sqrt.sv
 ${IMF_ROOT}/rtl/imf_cal_acc.sv
+${IMF_ROOT}/rtl/imf_cal_upd.sv
 ${IMF_ROOT}/rtl/imf_cal.sv
 ${IMF_ROOT}/rtl/imf_top.sv
