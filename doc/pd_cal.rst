@@ -1,0 +1,186 @@
+Predistortion and calibration
+=============================
+
+This note describes how ``imf_pd`` and ``imf_cal`` implement the
+"Predistortion", "Tables and banks" and "Calibration" sections of the
+interface specification. It gives you the slot plan, the arbitration, the
+swap logic, the calibration pipeline and the update sequence with its clock
+budget.
+
+Clock slots
+-----------
+
+Every PFD cycle has three clocks. Slot 0 is the clock that begins at a PFD
+edge, slot 1 and slot 2 are the two after it, so ``pfd_stb_i`` is high during
+slot 2. A RAM request in a slot is presented during that clock and sampled by
+the RAM at its closing edge. The record and FCW of lead cycle L are on the
+inputs from the PFD edge that starts PFD cycle L + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock edge after PFD edge L + 1
+     - Step for lead cycle L
+   * - end of slot 0
+     - window decision, read of T[i], position and fraction registered
+   * - end of slot 1
+     - read of T[min(i + 1, 255)], T[i] registered, position advanced
+   * - end of slot 2
+     - difference d registered, FCW of lead cycle L held
+   * - end of the next slot 0
+     - product d x f registered
+   * - end of the next slot 1
+     - correction c registered, zero outside the window
+   * - next PFD edge (L + 3)
+     - sat(F + c x 2^10) on ``fcw_o``, range flag pulse
+
+The window test in slot 0 needs two compares only, because the window end
+``max(ramp, 64) - advance`` of every profile and ``-advance`` are registered
+from the configuration. The position starts at zero and grows by ``pd_step``
+once per window cycle, so no multiplier is needed.
+
+Arbitration
+-----------
+
+RAM b holds bank b of every profile at address ``256 p + i``. In each clock
+each RAM serves one requester, in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Requester
+     - Uses
+   * - 1
+     - predistortion
+     - slots 0 and 1 of the RAM holding the active bank, in a window only
+   * - 2
+     - bus
+     - any free slot, one access at a time
+   * - 3
+     - calibration
+     - reads of the active bank and writes of the shadow bank, in the same
+       clock when they fall in different RAMs
+
+A bus read answers two clocks after its RAM slot and a write or swap one
+clock after it is taken, so a bus access completes within 5 clocks. An error
+answer needs no RAM. Calibration writes are granted only while ``pend[p]`` is
+clear.
+
+Swaps
+-----
+
+A swap request from the bus (``PD_SWAP``) or from calibration sets
+``pend[p]``. A request that meets a set ``pend[p]`` merges with it and pulses
+the collision flag. Pending swaps apply in slot 0 of a record with
+``chirp_start`` inside a lead frame, and in any clock while ``in_frame`` is
+low. A request in the same clock as the apply stays pending for the next chirp
+and raises no collision, because the first request is the one being served.
+
+The bus is refused, with nothing changed, for a write to an active bank, a
+write while ``pend[p]`` is set, a write to either bank of the profile owned by
+calibration and a swap whose mask includes that profile. Reads are always
+taken. ``cal_o`` reports ``sel``, ``pend``, a ``swap_done`` pulse per profile
+and a ``bus_touch`` pulse per profile for each accepted bus write or swap.
+
+Calibration pipeline
+--------------------
+
+``imf_cal_acc`` takes one accepted monitor sample per clock at most and has
+seven register stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - capture, k_m = k - ``MON_LATENCY``
+   * - 1
+     - running error P, partial products of k_m x ``pd_step``
+   * - 2
+     - partial products of P x ``CAL_SCALE``, position x summed
+   * - 3
+     - e = floor(P x scale / 2^16), node i and the range test
+   * - 4
+     - e saturated to 20 bits
+   * - 5
+     - partial products of e x ``pd_step`` and of e^2
+   * - 6
+     - w = floor(e x step / 2^22), e^2 summed
+   * - then
+     - square sum, counts and slope sum, and four accumulator RAM accesses:
+       read G[i], read G[i+1], write G[i], write G[i+1]
+
+Each multiply stage holds products of at most 20 x 17 bits. A node whose
+valid bit is clear reads as zero, and the valid bits clear in one clock when
+a pass starts.
+
+The monitor hands a sample over some clocks after it arrived, so
+``imf_cal`` delays the chirp start and ramp end events of the record by 96
+clocks before they select which samples belong to the pass. Samples that
+count (``k_m >= 0`` or in the ADC window) arrive at least 192 clocks after
+their chirp start, so this works when the monitor's latency is below 96
+clocks.
+
+Pass and update sequence
+------------------------
+
+A chirp of ``CAL_CTRL.profile`` counts for the pass when it starts in the
+output timeline after the engine was enabled, after the profile's last swap
+and after the previous pass ended. After the ramp of the K-th chirp has ended
+and the delayed end event has drained the pipeline, the engine runs these
+steps.
+
+#. Discard the pass if the count is below ``CAL_MIN_SAMPLES``.
+#. Divide the slope sum by the slope count (48 clocks), then the square sum
+   by the count (48 clocks), then take the square root (24 clocks). Both use
+   one restoring divider and one digit-by-digit square root.
+#. Set the converged flag, or detect divergence, request the rollback swap and
+   stop.
+#. Unless frozen, read T from the active bank and G, compute
+   T' = sat18(T - round(G / 2^mu)) in three stages and write T' to the shadow
+   bank. A queue of eight entries decouples the reads from the writes, so one
+   node moves per clock when the slots are free.
+#. Request the swap and wait for it to apply before the next pass counts
+   chirps.
+
+With the table RAMs free the update takes 256 clocks plus about 6 clocks of
+pipeline. When another profile's window holds the RAM of the shadow or active
+bank, predistortion takes two slots in three, so by count the update takes about 770
+clocks, inside the limit of 900. A bus access adds one clock.
+
+Widths the specification leaves open
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Beyond the range
+   * - running error P
+     - 32 bits signed
+     - wraps
+   * - e
+     - 20 bits signed
+     - saturates at +/-(2^19 - 1)
+   * - square sum
+     - 48 bits
+     - saturates
+   * - counts
+     - 24 bits
+     - saturate
+   * - slope sum
+     - 48 bits signed
+     - wraps
+   * - rms
+     - root of 24 bits
+     - saturates to 18 bits
+   * - mean
+     - 48-bit quotient
+     - saturates to 32 bits
+
+A frozen pass reports the result *none*, because it changes no table. A pass
+with a slope count of zero reports a mean of zero, and a pass with a count of
+zero (possible only with ``CAL_MIN_SAMPLES`` at zero) reports an rms of zero.

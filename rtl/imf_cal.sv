@@ -1,0 +1,541 @@
+// Calibration engine
+
+module imf_cal
+  import imf_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              mon_valid_i,
+    input  imf_mon_out_t                      mon_i,
+    input  imf_rec_t                          rec_i,
+    input  imf_cal_cfg_t                      cal_cfg_i,
+    input  imf_mon_cfg_t                      mon_cfg_i,
+    input  logic            [   AdvanceW-1:0] advance_i,
+    input  imf_profile_t    [NumProfiles-1:0] prof_i,
+    input  logic                              commit_apply_i,
+    input  imf_pd2cal_t                       pd_i,
+    output imf_cal2pd_t                       pd_o,
+    output imf_cal_status_t                   status_o,
+    output logic                              flag_div_o,
+    output logic                              flag_conv_o,
+    output logic                              flag_pass_o
+);
+
+  `include "imf_assert.svh"
+
+  localparam int unsigned SqSumW = 48;
+  localparam int unsigned CntW = 24;
+  localparam int unsigned SlopeSumW = 48;
+  localparam int unsigned RootW = SqSumW / 2;
+  localparam int unsigned PassW = 16;
+  // Samples reach this unit up to the monitor's latency after they arrive, so chirp
+  // events from the record are delayed by more than that before they gate binning.
+  localparam int unsigned EventDelay = 96;
+  localparam logic [CalRmsW-1:0] RmsMax = '1;
+  localparam logic signed [CalMeanW-1:0] MeanMax = {1'b0, {(CalMeanW - 1) {1'b1}}};
+  localparam logic signed [CalMeanW-1:0] MeanMin = {1'b1, {(CalMeanW - 1) {1'b0}}};
+
+  typedef enum logic [3:0] {
+    StOff,
+    StCollect,
+    StWaitEnd,
+    StDrain,
+    StMean,
+    StSquare,
+    StRoot,
+    StDecide,
+    StUpdate,
+    StWaitSwap,
+    StStopped
+  } state_e;
+
+  typedef struct packed {
+    logic start;
+    logic counted;
+    logic last_end;
+  } event_t;
+
+  state_e state_q;
+  state_e state_d;
+
+  // Configuration seen by the engine
+  logic [ProfileW-1:0] profile;
+  logic [CalChirpW-1:0] chirps;
+  logic en_q;
+  logic [ProfileW-1:0] profile_q;
+  logic restart;
+
+  // Chirp events in the output timeline
+  logic start_seen_q;
+  logic ramp_seen_q;
+  logic chirp_start;
+  logic ramp_end;
+  logic armed_q;
+  logic last_q;
+  logic [CalChirpW-1:0] count_q;
+  event_t [EventDelay-1:0] events_q;
+  event_t event_in;
+  event_t event_out;
+  logic counted_q;
+
+  // Binning datapath
+  logic acc_clear;
+  logic acc_busy;
+  logic [SqSumW-1:0] sq_sum;
+  logic [CntW-1:0] count;
+  logic signed [SlopeSumW-1:0] slope_sum;
+  logic [CntW-1:0] slope_count;
+  logic node_req;
+  logic [PdIdxW-1:0] node_index;
+  logic signed [CalAccW-1:0] node_data;
+
+  // End of pass arithmetic
+  logic div_start;
+  logic [SqSumW-1:0] div_num;
+  logic [CntW-1:0] div_den;
+  logic div_busy;
+  logic div_done;
+  logic [SqSumW-1:0] div_quot;
+  logic div_rem_nonzero;
+  logic root_start;
+  logic root_busy;
+  logic root_done;
+  logic [RootW-1:0] root;
+  logic mean_negative_q;
+  logic [SlopeSumW-1:0] slope_mag;
+  logic signed [SlopeSumW:0] mean_wide;
+
+  // Update
+  logic upd_start;
+  logic upd_abort;
+  logic upd_busy;
+  logic upd_done;
+  logic upd_rd_req;
+  logic [PdIdxW-1:0] upd_rd_index;
+  logic upd_wr_req;
+  logic [PdIdxW-1:0] upd_wr_index;
+  logic signed [PdW-1:0] upd_wr_data;
+  logic pend;
+  logic pend_q;
+  logic swap_req_q;
+  logic swap_req_d;
+
+  // Results
+  logic [CalRmsW-1:0] rms_q;
+  logic [CalRmsW-1:0] rms_d;
+  logic [CalRmsW-1:0] prev_rms_q;
+  logic prev_valid_q;
+  logic prev_valid_d;
+  logic signed [CalMeanW-1:0] mean_q;
+  logic signed [CalMeanW-1:0] mean_d;
+  logic [1:0] result_q;
+  logic [1:0] result_d;
+  logic [PassW-1:0] passes_q;
+  logic [PassW-1:0] passes_d;
+  logic div_flag_d;
+  logic conv_flag_d;
+  logic pass_flag_d;
+  logic div_flag_q;
+  logic conv_flag_q;
+  logic pass_flag_q;
+
+  assign profile = cal_cfg_i.profile;
+  assign chirps = (cal_cfg_i.chirps == '0) ? CalChirpW'(1) : cal_cfg_i.chirps;
+  assign pend = pd_i.pend[profile];
+
+  // Restart on a new target or a commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q      <= 1'b0;
+      profile_q <= '0;
+      pend_q    <= 1'b0;
+    end else begin
+      en_q      <= cal_cfg_i.en;
+      profile_q <= profile;
+      pend_q    <= pend;
+    end
+  end
+
+  assign restart = cal_cfg_i.en && (!en_q || (profile != profile_q) || commit_apply_i);
+
+  // Find chirp starts and ramp ends of the calibrated profile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_seen_q <= 1'b0;
+      ramp_seen_q  <= 1'b0;
+    end else begin
+      start_seen_q <= rec_i.chirp_start;
+      ramp_seen_q  <= rec_i.in_frame && (rec_i.phase == PhaseRamp);
+    end
+  end
+
+  assign chirp_start = rec_i.in_frame && rec_i.chirp_start && !start_seen_q
+      && (rec_i.profile == profile);
+  assign ramp_end = ramp_seen_q && !(rec_i.in_frame && (rec_i.phase == PhaseRamp))
+      && (rec_i.profile == profile);
+
+  // Count the pass's chirps and mark the end of the last ramp
+  always_comb begin
+    event_in = '0;
+    event_in.start = chirp_start;
+    event_in.counted = chirp_start && armed_q && (state_q == StCollect);
+    event_in.last_end = ramp_end && last_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q   <= 1'b0;
+      last_q    <= 1'b0;
+      count_q   <= '0;
+      events_q  <= '0;
+      counted_q <= 1'b0;
+    end else if (!cal_cfg_i.en || restart || acc_clear) begin
+      armed_q   <= cal_cfg_i.en;
+      last_q    <= 1'b0;
+      count_q   <= '0;
+      events_q  <= '0;
+      counted_q <= 1'b0;
+    end else begin
+      events_q <= {events_q[EventDelay-2:0], event_in};
+      if (event_in.counted) begin
+        count_q <= count_q + CalChirpW'(1);
+        if (count_q + CalChirpW'(1) == chirps) begin
+          armed_q <= 1'b0;
+          last_q  <= 1'b1;
+        end
+      end
+      if (event_in.last_end) begin
+        last_q <= 1'b0;
+      end
+      if (event_out.start) begin
+        counted_q <= event_out.counted;
+      end
+    end
+  end
+
+  assign event_out = events_q[EventDelay-1];
+
+  imf_cal_acc #(
+      .SqSumW   (SqSumW),
+      .CntW     (CntW),
+      .SlopeSumW(SlopeSumW)
+  ) u_acc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sample_i     (mon_valid_i),
+      .mon_i        (mon_i),
+      .counted_i    (counted_q && !event_out.start),
+      .advance_i    (advance_i),
+      .latency_i    (mon_cfg_i.latency),
+      .scale_i      (cal_cfg_i.scale),
+      .step_i       (prof_i[profile].pd_step),
+      .clear_i      (acc_clear),
+      .busy_o       (acc_busy),
+      .sq_sum_o     (sq_sum),
+      .count_o      (count),
+      .slope_sum_o  (slope_sum),
+      .slope_count_o(slope_count),
+      .node_req_i   (node_req),
+      .node_index_i (node_index),
+      .node_data_o  (node_data)
+  );
+
+  // Divide the sums and take the root one after the other
+  assign slope_mag = slope_sum[SlopeSumW-1] ? -slope_sum : slope_sum;
+
+  always_comb begin
+    div_num = sq_sum;
+    div_den = count;
+    if (state_q == StDrain) begin
+      div_num = slope_mag;
+      div_den = slope_count;
+    end
+  end
+
+  imf_cal_div #(
+      .NumW(SqSumW),
+      .DenW(CntW)
+  ) u_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (div_start),
+      .num_i        (div_num),
+      .den_i        (div_den),
+      .busy_o       (div_busy),
+      .done_o       (div_done),
+      .quot_o       (div_quot),
+      .rem_nonzero_o(div_rem_nonzero)
+  );
+
+  imf_cal_sqrt #(
+      .RadW(SqSumW)
+  ) u_sqrt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(root_start),
+      .rad_i  (div_quot),
+      .busy_o (root_busy),
+      .done_o (root_done),
+      .root_o (root)
+  );
+
+  // Round the mean toward minus infinity
+  assign mean_wide = mean_negative_q ? -$signed(
+      {1'b0, div_quot}
+  ) - (SlopeSumW + 1)'(div_rem_nonzero) : $signed(
+      {1'b0, div_quot}
+  );
+
+  imf_cal_upd u_upd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (upd_start),
+      .abort_i     (upd_abort),
+      .mu_i        (cal_cfg_i.mu_shift),
+      .pend_i      (pend),
+      .rd_req_o    (upd_rd_req),
+      .rd_index_o  (upd_rd_index),
+      .rd_gnt_i    (pd_i.rd_gnt),
+      .rd_valid_i  (pd_i.rd_valid),
+      .rd_data_i   (pd_i.rd_data),
+      .node_req_o  (node_req),
+      .node_index_o(node_index),
+      .node_data_i (node_data),
+      .wr_req_o    (upd_wr_req),
+      .wr_index_o  (upd_wr_index),
+      .wr_data_o   (upd_wr_data),
+      .wr_gnt_i    (pd_i.wr_gnt),
+      .busy_o      (upd_busy),
+      .done_o      (upd_done)
+  );
+
+  // Run the pass
+  always_comb begin
+    state_d      = state_q;
+    acc_clear    = 1'b0;
+    div_start    = 1'b0;
+    root_start   = 1'b0;
+    upd_start    = 1'b0;
+    upd_abort    = 1'b0;
+    swap_req_d   = 1'b0;
+    rms_d        = rms_q;
+    mean_d       = mean_q;
+    result_d     = result_q;
+    passes_d     = passes_q;
+    prev_valid_d = prev_valid_q;
+    div_flag_d   = 1'b0;
+    conv_flag_d  = 1'b0;
+    pass_flag_d  = 1'b0;
+
+    unique case (state_q)
+      StOff: begin
+        if (cal_cfg_i.en) begin
+          state_d   = StCollect;
+          acc_clear = 1'b1;
+        end
+      end
+      StCollect: begin
+        if (pd_i.swap_done[profile]) begin
+          acc_clear = 1'b1;
+        end else if (event_in.last_end) begin
+          state_d = StWaitEnd;
+        end
+      end
+      StWaitEnd: begin
+        if (pd_i.swap_done[profile]) begin
+          state_d   = StCollect;
+          acc_clear = 1'b1;
+        end else if (event_out.last_end) begin
+          state_d = StDrain;
+        end
+      end
+      StDrain: begin
+        if (!acc_busy) begin
+          if (count < CntW'(cal_cfg_i.min_samples)) begin
+            result_d    = CalResDiscarded;
+            passes_d    = passes_q + PassW'(1);
+            pass_flag_d = 1'b1;
+            state_d     = StCollect;
+            acc_clear   = 1'b1;
+          end else if (slope_count == '0) begin
+            mean_d  = '0;
+            state_d = StSquare;
+          end else begin
+            div_start = 1'b1;
+            state_d   = StMean;
+          end
+        end
+      end
+      StMean: begin
+        if (div_done) begin
+          if (mean_wide > (SlopeSumW + 1)'(MeanMax)) begin
+            mean_d = MeanMax;
+          end else if (mean_wide < (SlopeSumW + 1)'(MeanMin)) begin
+            mean_d = MeanMin;
+          end else begin
+            mean_d = mean_wide[CalMeanW-1:0];
+          end
+          state_d = StSquare;
+        end
+      end
+      StSquare: begin
+        if (count == '0) begin
+          rms_d   = '0;
+          state_d = StDecide;
+        end else if (!div_busy && !div_done) begin
+          div_start = 1'b1;
+          state_d   = StRoot;
+        end
+      end
+      StRoot: begin
+        if (div_done) begin
+          root_start = 1'b1;
+        end
+        if (root_done) begin
+          rms_d   = (root > RootW'(RmsMax)) ? RmsMax : root[CalRmsW-1:0];
+          state_d = StDecide;
+        end
+      end
+      StDecide: begin
+        passes_d    = passes_q + PassW'(1);
+        pass_flag_d = 1'b1;
+        conv_flag_d = rms_q < cal_cfg_i.conv_thr;
+        if (prev_valid_q && ({1'b0, rms_q} > {prev_rms_q, 1'b0})) begin
+          div_flag_d   = 1'b1;
+          swap_req_d   = 1'b1;
+          result_d     = CalResDiverged;
+          prev_valid_d = 1'b0;
+          state_d      = StStopped;
+        end else if (cal_cfg_i.freeze) begin
+          result_d     = CalResNone;
+          prev_valid_d = 1'b0;
+          state_d      = StCollect;
+          acc_clear    = 1'b1;
+        end else begin
+          upd_start = 1'b1;
+          state_d   = StUpdate;
+        end
+      end
+      StUpdate: begin
+        if (pend && !pend_q) begin
+          upd_abort    = 1'b1;
+          result_d     = CalResNone;
+          prev_valid_d = 1'b0;
+          state_d      = StCollect;
+          acc_clear    = 1'b1;
+        end else if (upd_done) begin
+          swap_req_d   = 1'b1;
+          result_d     = CalResUpdated;
+          prev_valid_d = 1'b1;
+          state_d      = StWaitSwap;
+        end
+      end
+      StWaitSwap: begin
+        if (pd_i.swap_done[profile]) begin
+          state_d   = StCollect;
+          acc_clear = 1'b1;
+        end
+      end
+      StStopped: begin
+        state_d = StStopped;
+      end
+      default: begin
+        state_d = StOff;
+      end
+    endcase
+
+    // Leave the pass on disable, retarget or commit
+    if (!cal_cfg_i.en) begin
+      state_d    = StOff;
+      upd_abort  = upd_busy;
+      swap_req_d = 1'b0;
+    end else if (restart) begin
+      state_d      = StCollect;
+      acc_clear    = 1'b1;
+      upd_abort    = upd_busy;
+      swap_req_d   = 1'b0;
+      prev_valid_d = 1'b0;
+      if (!en_q) begin
+        passes_d = '0;
+      end
+    end
+    if (pd_i.bus_touch[profile]) begin
+      prev_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StOff;
+      rms_q           <= '0;
+      prev_rms_q      <= '0;
+      prev_valid_q    <= 1'b0;
+      mean_q          <= '0;
+      mean_negative_q <= 1'b0;
+      result_q        <= CalResNone;
+      passes_q        <= '0;
+      swap_req_q      <= 1'b0;
+      div_flag_q      <= 1'b0;
+      conv_flag_q     <= 1'b0;
+      pass_flag_q     <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      rms_q        <= rms_d;
+      prev_valid_q <= prev_valid_d;
+      mean_q       <= mean_d;
+      result_q     <= result_d;
+      passes_q     <= passes_d;
+      swap_req_q   <= swap_req_d;
+      div_flag_q   <= div_flag_d;
+      conv_flag_q  <= conv_flag_d;
+      pass_flag_q  <= pass_flag_d;
+      if (div_start && (state_q == StDrain)) begin
+        mean_negative_q <= slope_sum[SlopeSumW-1];
+      end
+      if (state_q == StDecide) begin
+        prev_rms_q <= rms_q;
+      end
+    end
+  end
+
+  // Drive predistortion
+  always_comb begin
+    pd_o          = '0;
+    pd_o.own      = cal_cfg_i.en;
+    pd_o.profile  = profile;
+    pd_o.rd_req   = upd_rd_req && !upd_abort;
+    pd_o.rd_index = upd_rd_index;
+    pd_o.wr_req   = upd_wr_req && !upd_abort;
+    pd_o.wr_index = upd_wr_index;
+    pd_o.wr_data  = upd_wr_data;
+    pd_o.swap_req = swap_req_q;
+  end
+
+  // Report
+  always_comb begin
+    status_o            = '0;
+    status_o.busy       = cal_cfg_i.en && (state_q != StStopped);
+    status_o.prev_valid = prev_valid_q;
+    status_o.result     = result_q;
+    status_o.passes     = passes_q;
+    status_o.rms        = rms_q;
+    status_o.mean       = mean_q;
+  end
+
+  assign flag_div_o  = div_flag_q;
+  assign flag_conv_o = conv_flag_q;
+  assign flag_pass_o = pass_flag_q;
+
+  // Keep the fields other units use
+  logic unused_cfg;
+  assign unused_cfg = ^{cal_cfg_i.beat_nom, mon_cfg_i.min_mag, mon_cfg_i.max_gap, root_busy, pd_i.sel,
+                        rec_i.frame_start, rec_i.frame_end, rec_i.k, rec_i.adc, rec_i.chirp};
+
+  `IMF_ASSERT(OneDivAtATime, div_start |-> !div_busy)
+  `IMF_ASSERT(NoBinDuringUpdate, upd_busy |-> !acc_busy || !counted_q)
+  `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)
+  `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
+  `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
+  `IMF_ASSERT_KNOWN(StateKnown, state_q)
+
+endmodule

@@ -1,0 +1,506 @@
+// Predistortion and table banks
+
+module imf_pd
+  import imf_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           pfd_stb_i,
+    input  imf_rec_t                       rec_i,
+    input  imf_fcw_t                       fcw_i,
+    input  imf_profile_t [NumProfiles-1:0] prof_i,
+    input  logic         [   AdvanceW-1:0] advance_i,
+    input  imf_pd_req_t                    bus_req_i,
+    output imf_pd_rsp_t                    bus_rsp_o,
+    input  imf_cal2pd_t                    cal_i,
+    output imf_pd2cal_t                    cal_o,
+    output imf_fcw_t                       fcw_o,
+    output logic                           flag_range_o,
+    output logic                           flag_coll_o
+);
+
+  `include "imf_assert.svh"
+
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned DiffW = PdW + 1;
+  localparam int unsigned ProdW = DiffW + PdInterpW;
+  localparam int unsigned SumW = FcwW + 2;
+  localparam logic [PdIdxW-1:0] LastIdx = PdIdxW'(PdEntries - 1);
+
+  typedef logic [PdRamAddrW-1:0] ram_addr_t;
+  typedef logic signed [KW-1:0] k_t;
+
+  // Slot phase
+  logic                                   slot0_q;
+  logic                                   slot1_q;
+  logic                                   slot2;
+
+  // Window limits per profile
+  k_t          [NumProfiles-1:0]          win_end_q;
+  k_t                                     win_start_q;
+
+  // Bank state
+  logic        [NumProfiles-1:0]          sel_q;
+  logic        [NumProfiles-1:0]          sel_d;
+  logic        [NumProfiles-1:0]          pend_q;
+  logic        [NumProfiles-1:0]          pend_d;
+  logic        [NumProfiles-1:0]          swap_req;
+  logic        [NumProfiles-1:0]          swap_apply;
+  logic                                   apply_now;
+  logic        [NumProfiles-1:0]          swap_done_q;
+  logic        [NumProfiles-1:0]          bus_touch_q;
+  logic        [NumProfiles-1:0]          bus_touch_d;
+  logic                                   coll_q;
+
+  // Position and table read pipeline
+  logic        [    PdStepW-1:0]          pos_q;
+  logic                                   win0;
+  logic                                   bank0;
+  logic        [     PdIdxW-1:0]          index0;
+  logic                                   a_win_q;
+  logic                                   a_bank_q;
+  logic        [   ProfileW-1:0]          a_prof_q;
+  logic        [     PdIdxW-1:0]          a_next_q;
+  logic        [  PdInterpW-1:0]          a_frac_q;
+  logic        [    PdStepW-1:0]          a_step_q;
+  logic                                   b_win_q;
+  logic                                   b_bank_q;
+  logic        [  PdInterpW-1:0]          b_frac_q;
+  logic signed [        PdW-1:0]          b_low_q;
+  logic                                   c_win_q;
+  logic        [  PdInterpW-1:0]          c_frac_q;
+  logic signed [        PdW-1:0]          c_low_q;
+  logic signed [      DiffW-1:0]          c_diff_q;
+  logic                                   d_win_q;
+  logic signed [        PdW-1:0]          d_low_q;
+  logic signed [      DiffW-1:0]          d_step_q;
+  logic signed [        PdW-1:0]          e_corr_q;
+  imf_fcw_t                               fcw_hold_q;
+  imf_fcw_t                               fcw_q;
+  logic                                   range_q;
+
+  // Interpolation arithmetic
+  logic signed [        PdW-1:0]          high_word;
+  logic signed [      DiffW-1:0]          diff;
+  logic signed [      ProdW-1:0]          prod;
+  logic signed [      DiffW-1:0]          corr_wide;
+  logic signed [        PdW-1:0]          corr;
+  logic signed [       SumW-1:0]          sum;
+  imf_fcw_t                               fcw_sat;
+  logic                                   range_hit;
+
+  // RAM ports
+  logic        [   NumBanks-1:0]          ram_req;
+  logic        [   NumBanks-1:0]          ram_we;
+  ram_addr_t   [   NumBanks-1:0]          ram_addr;
+  logic signed [   NumBanks-1:0][PdW-1:0] ram_wdata;
+  logic signed [   NumBanks-1:0][PdW-1:0] ram_rdata;
+  logic        [   NumBanks-1:0]          pd_use;
+  ram_addr_t   [   NumBanks-1:0]          pd_addr;
+
+  // Bus access
+  logic                                   bus_idle;
+  logic                                   bus_valid;
+  logic        [NumProfiles-1:0]          owned;
+  logic                                   write_err;
+  logic                                   swap_err;
+  logic                                   bus_needs_ram;
+  logic        [   NumBanks-1:0]          bus_use;
+  logic                                   bus_done;
+  logic                                   bus_err;
+  logic                                   bus_read_q;
+  logic                                   bus_read_bank_q;
+  imf_pd_rsp_t                            rsp_q;
+
+  // Calibration access
+  logic                                   cal_active;
+  logic                                   cal_write_ok;
+  logic        [   NumBanks-1:0]          cal_read_use;
+  logic        [   NumBanks-1:0]          cal_write_use;
+  logic                                   cal_read_q;
+  logic                                   cal_read_bank_q;
+
+  // Track the clock slots of each PFD cycle
+  assign slot2 = pfd_stb_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot0_q <= 1'b0;
+      slot1_q <= 1'b0;
+    end else begin
+      slot0_q <= pfd_stb_i;
+      slot1_q <= slot0_q;
+    end
+  end
+
+  // Precompute window bounds so the slot 0 request needs two compares only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_end_q   <= '0;
+      win_start_q <= '0;
+    end else begin
+      win_start_q <= -k_t'(advance_i);
+      for (int p = 0; p < NumProfiles; p++) begin
+        if (prof_i[p].ramp < LenW'(MinRamp)) begin
+          win_end_q[p] <= k_t'(MinRamp) - k_t'(advance_i);
+        end else begin
+          win_end_q[p] <= k_t'(prof_i[p].ramp) - k_t'(advance_i);
+        end
+      end
+    end
+  end
+
+  // Keep the record fields the window does not need
+  logic unused_rec;
+  assign unused_rec = ^{rec_i.frame_start, rec_i.frame_end, rec_i.phase, rec_i.adc, rec_i.chirp};
+
+  // Decide the window for the record on the inputs
+  always_comb begin
+    win0 = rec_i.in_frame
+        && prof_i[rec_i.profile].pd_en
+        && (rec_i.k >= win_start_q)
+        && (rec_i.k < win_end_q[rec_i.profile]);
+    bank0 = sel_q[rec_i.profile];
+    index0 = pos_q[PdStepW-1-:PdIdxW];
+  end
+
+  // Stage a, end of slot 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_win_q  <= 1'b0;
+      a_bank_q <= 1'b0;
+      a_prof_q <= '0;
+      a_next_q <= '0;
+      a_frac_q <= '0;
+      a_step_q <= '0;
+    end else if (slot0_q) begin
+      a_win_q  <= win0;
+      a_bank_q <= bank0;
+      a_prof_q <= rec_i.profile;
+      a_next_q <= (index0 == LastIdx) ? LastIdx : index0 + PdIdxW'(1);
+      a_frac_q <= pos_q[PdPosFracW-1-:PdInterpW];
+      a_step_q <= prof_i[rec_i.profile].pd_step;
+    end
+  end
+
+  // Stage b, end of slot 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q    <= '0;
+      b_win_q  <= 1'b0;
+      b_bank_q <= 1'b0;
+      b_frac_q <= '0;
+      b_low_q  <= '0;
+    end else if (slot1_q) begin
+      pos_q    <= a_win_q ? pos_q + a_step_q : '0;
+      b_win_q  <= a_win_q;
+      b_bank_q <= a_bank_q;
+      b_frac_q <= a_frac_q;
+      b_low_q  <= ram_rdata[a_bank_q];
+    end
+  end
+
+  // Stage c, end of slot 2
+  assign high_word = ram_rdata[b_bank_q];
+  assign diff = DiffW'(high_word) - DiffW'(b_low_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_win_q    <= 1'b0;
+      c_frac_q   <= '0;
+      c_low_q    <= '0;
+      c_diff_q   <= '0;
+      fcw_hold_q <= '0;
+    end else if (slot2) begin
+      c_win_q    <= b_win_q;
+      c_frac_q   <= b_frac_q;
+      c_low_q    <= b_low_q;
+      c_diff_q   <= diff;
+      fcw_hold_q <= fcw_i;
+    end
+  end
+
+  // Stage d, multiply
+  assign prod = c_diff_q * $signed({1'b0, c_frac_q});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_win_q  <= 1'b0;
+      d_low_q  <= '0;
+      d_step_q <= '0;
+    end else if (slot0_q) begin
+      d_win_q  <= c_win_q;
+      d_low_q  <= c_low_q;
+      d_step_q <= prod[ProdW-1:PdInterpW];
+    end
+  end
+
+  // Keep the product bits below the floor and the fit check bit
+  logic unused_bits;
+  assign unused_bits = ^{prod[PdInterpW-1:0], corr_wide[DiffW-1]};
+
+  // Stage e, interpolated correction
+  assign corr_wide = DiffW'(d_low_q) + d_step_q;
+  assign corr = d_win_q ? corr_wide[PdW-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_corr_q <= '0;
+    end else if (slot1_q) begin
+      e_corr_q <= corr;
+    end
+  end
+
+  // Add the correction and saturate
+  assign sum = $signed({2'b00, fcw_hold_q}) + (SumW'(e_corr_q) <<< PdLsb);
+
+  always_comb begin
+    fcw_sat   = sum[FcwW-1:0];
+    range_hit = 1'b0;
+    if (sum[SumW-1]) begin
+      fcw_sat   = '0;
+      range_hit = 1'b1;
+    end else if (sum[FcwW]) begin
+      fcw_sat   = FcwMax;
+      range_hit = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcw_q   <= '0;
+      range_q <= 1'b0;
+    end else begin
+      range_q <= slot2 & range_hit;
+      if (slot2) begin
+        fcw_q <= fcw_sat;
+      end
+    end
+  end
+
+  assign fcw_o = fcw_q;
+  assign flag_range_o = range_q;
+
+  // Predistortion reads, T[i] in slot 0 and T[min(i+1,255)] in slot 1
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      pd_use[b]  = 1'b0;
+      pd_addr[b] = {rec_i.profile, index0};
+      if (slot0_q && win0 && (bank0 == b[0])) begin
+        pd_use[b] = 1'b1;
+      end
+      if (slot1_q && a_win_q && (a_bank_q == b[0])) begin
+        pd_use[b]  = 1'b1;
+        pd_addr[b] = {a_prof_q, a_next_q};
+      end
+    end
+  end
+
+  // Decode the bus request
+  always_comb begin
+    for (int p = 0; p < NumProfiles; p++) begin
+      owned[p] = cal_i.own && (cal_i.profile == p[ProfileW-1:0]);
+    end
+    bus_idle = !bus_read_q && !rsp_q.ack;
+    bus_valid = bus_req_i.req && bus_idle;
+    write_err = (bus_req_i.bank == sel_q[bus_req_i.profile])
+             || pend_q[bus_req_i.profile]
+             || owned[bus_req_i.profile];
+    swap_err = |(bus_req_i.swap_mask & owned);
+    bus_needs_ram = (bus_req_i.op == PdOpRead) || ((bus_req_i.op == PdOpWrite) && !write_err);
+    for (int b = 0; b < NumBanks; b++) begin
+      bus_use[b] = bus_valid && bus_needs_ram && (bus_req_i.bank == b[0]) && !pd_use[b];
+    end
+    bus_err  = 1'b0;
+    bus_done = 1'b0;
+    unique case (bus_req_i.op)
+      PdOpWrite: begin
+        bus_err  = write_err;
+        bus_done = bus_valid && (write_err || (|bus_use));
+      end
+      PdOpSwap: begin
+        bus_err  = swap_err;
+        bus_done = bus_valid;
+      end
+      PdOpRead: begin
+        bus_done = 1'b0;
+      end
+      default: begin
+        bus_err  = 1'b1;
+        bus_done = bus_valid;
+      end
+    endcase
+  end
+
+  // Answer the bus, reads one clock after the RAM access
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_read_q      <= 1'b0;
+      bus_read_bank_q <= 1'b0;
+      rsp_q           <= '0;
+    end else begin
+      bus_read_q <= bus_valid && (bus_req_i.op == PdOpRead) && (|bus_use);
+      if (|bus_use) begin
+        bus_read_bank_q <= bus_req_i.bank;
+      end
+      rsp_q <= '0;
+      if (bus_read_q) begin
+        rsp_q.ack   <= 1'b1;
+        rsp_q.rdata <= ram_rdata[bus_read_bank_q];
+      end else if (bus_done) begin
+        rsp_q.ack <= 1'b1;
+        rsp_q.err <= bus_err;
+      end
+    end
+  end
+
+  assign bus_rsp_o = rsp_q;
+
+  // Grant calibration what predistortion and the bus leave
+  always_comb begin
+    cal_active   = sel_q[cal_i.profile];
+    cal_write_ok = cal_i.wr_req && cal_i.own && !pend_q[cal_i.profile];
+    for (int b = 0; b < NumBanks; b++) begin
+      cal_read_use[b]  = cal_i.rd_req && (cal_active == b[0]) && !pd_use[b] && !bus_use[b];
+      cal_write_use[b] = cal_write_ok && (cal_active != b[0]) && !pd_use[b] && !bus_use[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_read_q      <= 1'b0;
+      cal_read_bank_q <= 1'b0;
+    end else begin
+      cal_read_q      <= |cal_read_use;
+      cal_read_bank_q <= cal_active;
+    end
+  end
+
+  // Drive the bank RAMs
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      ram_req[b]   = pd_use[b] | bus_use[b] | cal_read_use[b] | cal_write_use[b];
+      ram_we[b]    = 1'b0;
+      ram_addr[b]  = pd_addr[b];
+      ram_wdata[b] = bus_req_i.wdata;
+      if (bus_use[b]) begin
+        ram_we[b]   = (bus_req_i.op == PdOpWrite);
+        ram_addr[b] = {bus_req_i.profile, bus_req_i.index};
+      end else if (cal_read_use[b]) begin
+        ram_addr[b] = {cal_i.profile, cal_i.rd_index};
+      end else if (cal_write_use[b]) begin
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = {cal_i.profile, cal_i.wr_index};
+        ram_wdata[b] = cal_i.wr_data;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    imf_ram_sp #(
+        .Depth(PdRamDepth),
+        .Width(PdW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[b]),
+        .we_i   (ram_we[b]),
+        .addr_i (ram_addr[b]),
+        .wdata_i(ram_wdata[b]),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  // Collect swap requests and apply them at a chirp start or outside a frame
+  always_comb begin
+    swap_req = '0;
+    if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
+      swap_req = bus_req_i.swap_mask;
+    end
+    if (cal_i.swap_req) begin
+      swap_req[cal_i.profile] = 1'b1;
+    end
+    apply_now  = (slot0_q && rec_i.in_frame && rec_i.chirp_start) || !rec_i.in_frame;
+    swap_apply = apply_now ? pend_q : '0;
+    sel_d      = sel_q ^ swap_apply;
+    pend_d     = (pend_q & ~swap_apply) | swap_req;
+  end
+
+  // Note bus writes and swaps that touch a profile
+  always_comb begin
+    bus_touch_d = '0;
+    if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
+      bus_touch_d = bus_req_i.swap_mask;
+    end
+    if ((bus_req_i.op == PdOpWrite) && (|bus_use)) begin
+      bus_touch_d[bus_req_i.profile] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q       <= '0;
+      pend_q      <= '0;
+      swap_done_q <= '0;
+      bus_touch_q <= '0;
+      coll_q      <= 1'b0;
+    end else begin
+      sel_q       <= sel_d;
+      pend_q      <= pend_d;
+      swap_done_q <= swap_apply;
+      bus_touch_q <= bus_touch_d;
+      coll_q      <= |(swap_req & pend_q);
+    end
+  end
+
+  assign flag_coll_o = coll_q;
+
+  // Report to calibration
+  always_comb begin
+    cal_o           = '0;
+    cal_o.rd_gnt    = |cal_read_use;
+    cal_o.rd_valid  = cal_read_q;
+    cal_o.rd_data   = ram_rdata[cal_read_bank_q];
+    cal_o.wr_gnt    = |cal_write_use;
+    cal_o.sel       = sel_q;
+    cal_o.pend      = pend_q;
+    cal_o.swap_done = swap_done_q;
+    cal_o.bus_touch = bus_touch_q;
+  end
+
+  // Invariants
+`ifndef SYNTHESIS
+  logic [NumProfiles-1:0] swapped_in_chirp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swapped_in_chirp_q <= '0;
+    end else if (!rec_i.in_frame) begin
+      swapped_in_chirp_q <= '0;
+    end else if (slot0_q && rec_i.chirp_start) begin
+      swapped_in_chirp_q <= swap_apply;
+    end else begin
+      swapped_in_chirp_q <= swapped_in_chirp_q | swap_apply;
+    end
+  end
+`endif
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check
+    `IMF_ASSERT(OneOwnerPerRam, $onehot0({pd_use[b], bus_use[b], cal_read_use[b], cal_write_use[b]}
+                ))
+    `IMF_ASSERT(NoWriteToActiveBank,
+                ram_req[b] && ram_we[b] |-> sel_q[ram_addr[b][PdRamAddrW-1-:ProfileW]] != b[0])
+    `IMF_ASSERT(PdReadsActiveBank, pd_use[b] && slot1_q |-> sel_q[a_prof_q] == b[0])
+  end
+
+  `IMF_ASSERT(OneSwapPerChirp,
+              !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
+  `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
+  `IMF_ASSERT(NoSwapInsideWindow, |swap_apply && slot0_q |-> !win0)
+  `IMF_ASSERT(CorrFitsTable, d_win_q |-> corr_wide[DiffW-1] == corr_wide[PdW-1])
+  `IMF_ASSERT(BusAckOneClock, rsp_q.ack |=> !rsp_q.ack)
+  `IMF_ASSERT(CalWriteShadowOnly, cal_o.wr_gnt |-> !pend_q[cal_i.profile])
+  `IMF_ASSERT_STB(SlotPhase, !slot0_q && !slot1_q)
+  `IMF_ASSERT_KNOWN(FcwKnown, fcw_o)
+  `IMF_ASSERT_KNOWN(RspKnown, bus_rsp_o.ack)
+
+endmodule
