@@ -515,6 +515,7 @@ module imf_cal
   always_comb begin
     status_o            = '0;
     status_o.busy       = cal_cfg_i.en && (state_q != StStopped);
+    status_o.stopped    = state_q == StStopped;
     status_o.prev_valid = prev_valid_q;
     status_o.result     = result_q;
     status_o.passes     = passes_q;

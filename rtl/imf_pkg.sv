@@ -166,17 +166,17 @@ package imf_pkg;
 
   // Profile as programmed
   typedef struct packed {
-    logic [StartW-1:0]         start;
-    logic signed [SlopeW-1:0]  slope;
-    logic [LenW-1:0]           idle;
-    logic [LenW-1:0]           ramp;
-    logic [LenW-1:0]           ret;
-    logic [RetStepW-1:0]       ret_step;
-    logic [LenW-1:0]           adc_start;
-    logic [LenW-1:0]           adc_len;
-    logic                      pd_en;
-    logic [NumTx-1:0]          tx_mask;
-    logic [PdStepW-1:0]        pd_step;
+    logic [StartW-1:0]        start;
+    logic signed [SlopeW-1:0] slope;
+    logic [LenW-1:0]          idle;
+    logic [LenW-1:0]          ramp;
+    logic [LenW-1:0]          ret;
+    logic [RetStepW-1:0]      ret_step;
+    logic [LenW-1:0]          adc_start;
+    logic [LenW-1:0]          adc_len;
+    logic                     pd_en;
+    logic [NumTx-1:0]         tx_mask;
+    logic [PdStepW-1:0]       pd_step;
   } imf_profile_t;
 
   // Chirp table entry
@@ -199,15 +199,15 @@ package imf_pkg;
 
   // Per-PFD event record, produced in the lead timeline
   typedef struct packed {
-    logic                   in_frame;
-    logic                   frame_start;
-    logic                   frame_end;
-    logic                   chirp_start;
-    imf_phase_e             phase;
-    logic [ProfileW-1:0]    profile;
-    logic signed [KW-1:0]   k;
-    logic                   adc;
-    logic [LoopW-1:0]       chirp;
+    logic                 in_frame;
+    logic                 frame_start;
+    logic                 frame_end;
+    logic                 chirp_start;
+    imf_phase_e           phase;
+    logic [ProfileW-1:0]  profile;
+    logic signed [KW-1:0] k;
+    logic                 adc;
+    logic [LoopW-1:0]     chirp;
   } imf_rec_t;
 
   // Calibration and monitor settings
@@ -231,26 +231,26 @@ package imf_pkg;
 
   // Monitor output toward calibration, one per accepted or rejected sample
   typedef struct packed {
-    logic                         accepted;
-    logic                         first;
-    logic                         ended;
-    logic signed [SlopeErrW-1:0]  slope_err;
-    logic [BeatPhaseW-1:0]        phase;
-    logic [MagW-1:0]              mag;
-    logic [ProfileW-1:0]          profile;
-    logic signed [KW-1:0]         k;
-    logic                         adc;
-    logic [LoopW-1:0]             chirp;
+    logic                        accepted;
+    logic                        first;
+    logic                        ended;
+    logic signed [SlopeErrW-1:0] slope_err;
+    logic [BeatPhaseW-1:0]       phase;
+    logic [MagW-1:0]             mag;
+    logic [ProfileW-1:0]         profile;
+    logic signed [KW-1:0]        k;
+    logic                        adc;
+    logic [LoopW-1:0]            chirp;
   } imf_mon_out_t;
 
   // Calibration result reported to the register file
   typedef struct packed {
-    logic                   busy;
-    logic                   stopped;
-    logic                   prev_valid;
-    logic [1:0]             result;
-    logic [15:0]            passes;
-    logic [CalRmsW-1:0]     rms;
+    logic                       busy;
+    logic                       stopped;
+    logic                       prev_valid;
+    logic [1:0]                 result;
+    logic [15:0]                passes;
+    logic [CalRmsW-1:0]         rms;
     logic signed [CalMeanW-1:0] mean;
   } imf_cal_status_t;
 
@@ -271,16 +271,16 @@ package imf_pkg;
 
   // Modulator settings
   typedef struct packed {
-    logic              dither_en;
-    logic [LfsrW-1:0]  seed;
-    logic [ModW-1:0]   mod_min;
-    logic [ModW-1:0]   mod_max;
+    logic             dither_en;
+    logic [LfsrW-1:0] seed;
+    logic [ModW-1:0]  mod_min;
+    logic [ModW-1:0]  mod_max;
   } imf_mash_cfg_t;
 
   // Register file to sequencer: table fetch response
   typedef struct packed {
-    logic             ack;
-    imf_chirp_t       chirp;
+    logic              ack;
+    imf_chirp_t        chirp;
     logic [PcodeW-1:0] pcode;
   } imf_fetch_rsp_t;
 
@@ -292,12 +292,12 @@ package imf_pkg;
   } imf_pd_op_e;
 
   typedef struct packed {
-    logic                  req;
-    imf_pd_op_e            op;
-    logic                  bank;
-    logic [ProfileW-1:0]   profile;
-    logic [PdIdxW-1:0]     index;
-    logic signed [PdW-1:0] wdata;
+    logic                   req;
+    imf_pd_op_e             op;
+    logic                   bank;
+    logic [ProfileW-1:0]    profile;
+    logic [PdIdxW-1:0]      index;
+    logic signed [PdW-1:0]  wdata;
     logic [NumProfiles-1:0] swap_mask;
   } imf_pd_req_t;
 

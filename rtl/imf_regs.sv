@@ -261,9 +261,8 @@ module imf_regs
   assign dec_prof = addr[5+:ProfileW];
   assign dec_prof_word = addr[2+:ProfWordW];
 
-  // Report stopped from a diverged result while enabled and idle
-  assign cal_stopped = cal_cfg_o.en && !cal_status_i.busy
-                       && (cal_status_i.result == CalResDiverged);
+  // Report stopped after divergence
+  assign cal_stopped = cal_status_i.stopped;
 
   // Decode the address
   always_comb begin
