@@ -1,0 +1,79 @@
+# Imphal-FMCW build and verification
+
+export IMF_ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+BUILD ?= $(IMF_ROOT)/build
+PYTHON ?= python3
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(shell echo $$(( $(NPROC) / 2 > 0 ? $(NPROC) / 2 : 1 )))
+TEST_TIMEOUT ?= 1800
+COVERAGE_MIN ?= 90
+
+# Design and bench
+TOP := imf_top
+TB_TOP := imf_tb
+RTL_LIST := $(IMF_ROOT)/rtl/imf.f
+TB_LIST := $(IMF_ROOT)/dv/tb/imf_tb.f
+TEST_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/tests/*.list))
+UNIT_DIR := $(IMF_ROOT)/dv/unit
+MACRO_STUBS := $(IMF_ROOT)/lint/asap7_macros.sv
+RTL_SOURCES := $(wildcard $(IMF_ROOT)/rtl/*.sv $(IMF_ROOT)/rtl/*.svh)
+
+# Unit bench post-checks, run in the folder of a passing unit test
+UNIT_POST := --post 'mash=$(PYTHON) $(IMF_ROOT)/dv/unit/mash/periodogram.py mash_modulus.txt'
+
+# Register header
+REGS_H := $(IMF_ROOT)/sw/imf_regs.h
+REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_regs_h.py
+
+# Coverage and mutants
+COVERAGE_EXCLUDE := $(IMF_ROOT)/dv/coverage/exclusions.txt
+MUTANT_TABLE := $(IMF_ROOT)/dv/mutants/mutants.tsv
+# Rows run by make mutants, all when empty
+MUTANT_IDS ?=
+
+.DEFAULT_GOAL := help
+
+.PHONY: help ci lint elab test coverage formal mutants mutants-draw regs-h \
+	regs-h-check synth pnr clean check-rtl check-tb
+
+help:
+	@echo "Targets:"
+	@echo "  ci        lint elab test (the CI command)"
+	@echo "  lint      lint and format check of every shipped build"
+	@echo "  elab      read the whole design and refuse latches, loops and bad drivers"
+	@echo "  test      unit and top-level tests, register header check"
+	@echo "  coverage  line and branch coverage of rtl/ against $(COVERAGE_MIN)%"
+	@echo "  formal    bounded proofs in formal/"
+	@echo "  mutants   run the committed mutant table"
+	@echo "  synth     synthesis of the full design"
+	@echo "  pnr       place and route"
+	@echo "  regs-h    regenerate sw/imf_regs.h"
+
+ci: lint elab test
+
+# Check inputs
+check-rtl:
+	@$(PYTHON) $(IMF_ROOT)/scripts/flist.py --check $(RTL_LIST)
+
+check-tb: check-rtl
+	@$(PYTHON) $(IMF_ROOT)/scripts/flist.py --check $(TB_LIST)
+
+# Register header
+regs-h:
+	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H)
+
+regs-h-check:
+	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check
+
+# Mutant table
+mutants-draw:
+	$(PYTHON) $(IMF_ROOT)/scripts/mutants_draw.py --rtl $(IMF_ROOT)/rtl \
+	  --tests $(IMF_ROOT)/dv/tests --table $(MUTANT_TABLE)
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage \
+	  $(BUILD)/formal $(BUILD)/mutants $(BUILD)/sim-cache
+
+# Tool commands live in tools/
+include $(IMF_ROOT)/tools/tools.mk

@@ -1,0 +1,2 @@
+${IMF_ROOT}/formal/imf_apb_props.sv
+${IMF_ROOT}/formal/imf_props_bind.sv

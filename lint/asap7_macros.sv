@@ -1,0 +1,46 @@
+// ASAP7 RAM macro black boxes
+
+// Declare ports only, so lint and elaboration see the macro build
+(* blackbox *)
+module fakeram_256x64 (
+    output logic [63:0] rd_out,
+    input  logic [ 7:0] addr_in,
+    input  logic        we_in,
+    input  logic [63:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+endmodule
+
+(* blackbox *)
+module fakeram_256x128 (
+    output logic [127:0] rd_out,
+    input  logic [  7:0] addr_in,
+    input  logic         we_in,
+    input  logic [127:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_2048x39 (
+    output logic [38:0] rd_out,
+    input  logic [10:0] addr_in,
+    input  logic        we_in,
+    input  logic [38:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_256x32 (
+    output logic [31:0] rd_out,
+    input  logic [ 7:0] addr_in,
+    input  logic        we_in,
+    input  logic [31:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+endmodule

@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+# Mutant draw
+
+import argparse
+import glob
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+SKIP_FILES = {"imf_pkg.sv", "imf_top.sv"}
+SEED = "imphal-fmcw-mutants"
+
+CONTROL = re.compile(r"\b(if|case|unique|priority)\b|_state|state_|\w+_en\b|"
+                     r"\ben\b|_valid|_req\b|_ack\b|_gnt\b|_stb\b|_busy|_pend|"
+                     r"<?= 1'b[01];")
+DATAPATH = re.compile(r"<?=.*([^<>=!]=?[-+*^~]|<<|>>| [&|] |\{|\[.*:)")
+SKIP_LINE = re.compile(r"IMF_ASSERT|IMF_COVER|assert|cover|\$display|\$error|"
+                       r"rst_ni|\bfor \(|"
+                       r"\$fatal|^\s*(input|output|module|import|localparam|"
+                       r"parameter|typedef|`|end|begin|default\s*:\s*;)")
+
+
+def op_swap_add(text):
+    match = re.search(r"(?<=[\w\)\]\}] )([+-])(?= [\w\(\{'])", text)
+    if match and not re.search(r"\[[^\]]*$", text[:match.start()]):
+        other = "-" if match.group(1) == "+" else "+"
+        return text[:match.start()] + other + text[match.end():]
+    return None
+
+
+def op_invert_if(text):
+    match = re.search(r"\bif \((.*)\)(\s*begin)?\s*$", text)
+    if match:
+        return text[:match.start(1)] + "!(" + match.group(1) + ")" + \
+            text[match.end(1):]
+    return None
+
+
+def op_constant(text):
+    match = re.search(r"(\d+)'([dh])([0-9a-fA-F_]+)\b", text)
+    if match:
+        base = 10 if match.group(2) == "d" else 16
+        value = int(match.group(3).replace("_", ""), base)
+        width = int(match.group(1))
+        changed = (value + 1) % (1 << width)
+        digits = f"{changed:d}" if base == 10 else f"{changed:X}"
+        return text[:match.start(3)] + digits + text[match.end(3):]
+    match = re.search(r"(?<![\w\[:'])(\d+)(?![\w:'\]])", text)
+    if match and not re.search(r"\[[^\]]*$", text[:match.start()]):
+        return text[:match.start()] + str(int(match.group(1)) + 1) + \
+            text[match.end():]
+    return None
+
+
+def op_logic(text):
+    match = re.search(r"&&|\|\|", text)
+    if match:
+        other = "||" if match.group(0) == "&&" else "&&"
+        return text[:match.start()] + other + text[match.end():]
+    return None
+
+
+def op_compare(text):
+    for old, new in ((r"(?<![<=!])<(?![<=])", "<="), (r"(?<=[\w\)] )>=", ">"),
+                     (r"(?<![=!<>])==(?!=)", "!="), (r"!=(?!=)", "==")):
+        match = re.search(old, text)
+        if match:
+            return text[:match.start()] + new + text[match.end():]
+    return None
+
+
+def op_bit(text):
+    match = re.search(r"1'b([01])", text)
+    if match:
+        other = "0" if match.group(1) == "1" else "1"
+        return text[:match.start(1)] + other + text[match.end(1):]
+    return None
+
+
+def op_drop_not(text):
+    match = re.search(r"(?<![!=<>])!(?!=)(?=[\w\(])", text)
+    if match:
+        return text[:match.start()] + text[match.end():]
+    return None
+
+
+def op_drop_term(text):
+    match = re.search(r" (&&|\|\||\+|-|&|\||\^) [\w.]+(\[[^\]]*\])?(?=[;\),])",
+                      text)
+    if match:
+        return text[:match.start()] + text[match.end():]
+    return None
+
+
+def op_bitwise(text):
+    match = re.search(r"(?<=\w |\) )([&|^])(?= [\w\(~{])", text)
+    if match:
+        other = {"&": "|", "|": "&", "^": "&"}[match.group(1)]
+        return text[:match.start()] + other + text[match.end():]
+    return None
+
+
+# Fixed operator lists, tried in turn from a place set by the row
+CONTROL_OPS = [op_invert_if, op_logic, op_compare, op_bit, op_drop_term,
+               op_drop_not, op_constant]
+DATA_OPS = [op_swap_add, op_constant, op_bitwise, op_drop_term, op_compare,
+            op_logic, op_drop_not]
+
+
+def candidates(rtl):
+    """Return (control, datapath) lines as (file, number, text)."""
+    control, data = [], []
+    for path in sorted(glob.glob(os.path.join(rtl, "imf_*.sv"))):
+        name = os.path.basename(path)
+        if name in SKIP_FILES:
+            continue
+        # Skip text that the simulated build leaves out or never builds
+        skipping = []
+        in_reset = False
+        depth = 0
+        with open(path) as handle:
+            for number, text in enumerate(handle.read().splitlines(), 1):
+                code = text.split("//")[0].rstrip()
+                directive = re.match(r"\s*`(ifdef|ifndef|else|endif)\s*(\w*)",
+                                     code)
+                if directive:
+                    word, macro = directive.groups()
+                    if word in ("ifdef", "ifndef"):
+                        both = macro == "SYNTHESIS"
+                        first = both or (word == "ifdef"
+                                         and macro == "IMF_ASAP7_MACROS")
+                        skipping.append([first, both or (
+                            word == "ifndef" and macro == "IMF_ASAP7_MACROS")])
+                    elif word == "else" and skipping:
+                        skipping[-1][0] = skipping[-1][1]
+                    elif word == "endif" and skipping:
+                        skipping.pop()
+                    continue
+                # Skip reset values and assertion bodies
+                if re.search(r"if \(!rst_ni\)", code):
+                    in_reset = True
+                elif in_reset and re.search(r"\belse\b", code):
+                    in_reset = False
+                if re.search(r"`IMF_(ASSERT|COVER)|\bassert\b|\bcover\b",
+                             code):
+                    depth = 0
+                depth += code.count("(") - code.count(")")
+                if depth > 0 or in_reset or any(f[0] for f in skipping) or \
+                        not code.strip() or SKIP_LINE.search(code) or \
+                        re.search(r"\|->|\|=>|##|\$past|\$stable", code):
+                    depth = max(depth, 0)
+                    continue
+                depth = 0
+                row = (f"rtl/{name}", number, text)
+                if CONTROL.search(code):
+                    if any(op(code) for op in CONTROL_OPS):
+                        control.append(row)
+                elif DATAPATH.search(code) and \
+                        any(op(code) for op in DATA_OPS):
+                    data.append(row)
+    return control, data
+
+
+def shuffled(rows, tag):
+    """Order rows with shuf, fed by bytes derived from a fixed seed."""
+    with tempfile.TemporaryDirectory() as folder:
+        source = os.path.join(folder, "bytes")
+        with open(source, "wb") as handle:
+            for block in range(4096):
+                handle.write(hashlib.sha256(
+                    f"{SEED}:{tag}:{block}".encode()).digest())
+        listing = os.path.join(folder, "rows")
+        with open(listing, "w") as handle:
+            handle.write("".join(f"{i}\n" for i in range(len(rows))))
+        order = subprocess.run(["shuf", f"--random-source={source}", listing],
+                               capture_output=True, text=True, check=True)
+    return [rows[int(i)] for i in order.stdout.split()]
+
+
+def test_names(test_dir):
+    """Top-level test names, and unit bench tests as unit/NAME/TEST."""
+    names = []
+    for path in sorted(glob.glob(os.path.join(test_dir, "*.list"))):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split("#")[0].split()
+                if words and words[0] not in names:
+                    names.append(words[0])
+    unit_root = os.path.join(os.path.dirname(test_dir), "unit")
+    for folder in sorted(glob.glob(os.path.join(unit_root, "*"))):
+        unit = os.path.basename(folder)
+        lists = sorted(glob.glob(os.path.join(folder, "*.list")))
+        if not lists and glob.glob(os.path.join(folder, "*_tb.sv")):
+            names.append(f"unit/{unit}/{unit}")
+        for path in lists:
+            with open(path) as handle:
+                for raw in handle:
+                    words = raw.split("#")[0].split()
+                    if words and f"unit/{unit}/{words[0]}" not in names:
+                        names.append(f"unit/{unit}/{words[0]}")
+    return names
+
+
+def pick_test(file, names):
+    """Guess the test closest to a unit: a unit bench first, then a name."""
+    unit = os.path.basename(file)[4:-3]
+    unit_tests = [n for n in names if n.startswith(f"unit/{unit}/")]
+    if unit_tests:
+        return unit_tests[0]
+    named = [n for n in names if not n.startswith("unit/") and unit in n]
+    if named:
+        return named[0]
+    top = [n for n in names if not n.startswith("unit/")]
+    return top[0] if top else ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw the mutant table")
+    parser.add_argument("--rtl", required=True)
+    parser.add_argument("--tests", required=True, help="folder of test lists")
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", action="store_true",
+                        help="append rows on lines not drawn before")
+    args = parser.parse_args()
+
+    # Keep earlier draws
+    rows = []
+    if os.path.isfile(args.table):
+        if not args.add:
+            print(f"mutants: {args.table} exists; later draws only add rows "
+                  f"(--add)")
+            return 1
+        with open(args.table) as handle:
+            lines = handle.read().splitlines()
+        rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]
+                if line.strip()]
+    taken = {(r["file"], int(r["line"])) for r in rows}
+    draw = len(rows) // args.count
+
+    # Draw half control and half datapath lines
+    names = test_names(args.tests)
+    if not names:
+        print(f"mutants: no test list in {args.tests}")
+        return 1
+    control, data = candidates(args.rtl)
+    print(f"mutants: {len(control)} control and {len(data)} datapath lines")
+    half = args.count // 2
+    chosen = []
+    for kind, pool, ops, want in (("control", control, CONTROL_OPS, half),
+                                  ("datapath", data, DATA_OPS,
+                                   args.count - half)):
+        pool = [r for r in pool if (r[0], r[1]) not in taken]
+        picked = shuffled(pool, f"{kind}:{draw}")[:want]
+        if len(picked) < want:
+            print(f"mutants: only {len(picked)} {kind} lines left")
+            return 1
+        chosen += [(kind, ops, row) for row in picked]
+
+    # Apply one operator to each line
+    for kind, ops, (file, number, text) in chosen:
+        index = len(rows)
+        new = None
+        for step in range(len(ops)):
+            new = ops[(index + step) % len(ops)](text)
+            if new and new != text:
+                break
+        test = pick_test(file, names)
+        if not new or not test:
+            print(f"mutants: no fault or test for {file}:{number}")
+            return 1
+        rows.append({"id": f"M{index + 1:02d}", "file": file,
+                     "line": str(number), "old": text.strip(),
+                     "new": new.strip(), "test": test,
+                     "status": "not run"})
+        print(f"mutants: M{index + 1:02d} {kind:8s} {file}:{number}")
+
+    with open(args.table, "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+    print(f"mutants: wrote {len(rows)} rows to {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

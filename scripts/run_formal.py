@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+# Formal runner
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the proofs")
+    parser.add_argument("sby_files", nargs="+")
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    passed, failed = 0, 0
+    os.makedirs(args.out, exist_ok=True)
+    for path in args.sby_files:
+        path = os.path.abspath(path)
+        name = os.path.splitext(os.path.basename(path))[0]
+        with open(path) as handle:
+            text = handle.read()
+        mode = re.search(r"^mode\s+(\w+)", text, re.M)
+        depth = re.search(r"^depth\s+(\d+)", text, re.M)
+        kind = f"{mode.group(1) if mode else '?'} to depth " \
+               f"{depth.group(1) if depth else '?'}"
+        print(f"formal: {name} ({kind})", flush=True)
+
+        # Run from the file's folder, where its source paths start
+        log = os.path.join(args.out, f"{name}.log")
+        start = time.time()
+        with open(log, "w") as handle:
+            try:
+                code = subprocess.run(
+                    args.sby.split() + ["-f", "-d",
+                                        os.path.join(args.out, name), path],
+                    cwd=os.path.dirname(path), stdout=handle,
+                    stderr=subprocess.STDOUT, timeout=args.timeout).returncode
+            except subprocess.TimeoutExpired:
+                code = None
+        with open(log) as handle:
+            lines = handle.read().splitlines()
+        done = [line for line in lines if "DONE (" in line]
+        ok = code == 0 and done and "DONE (PASS" in done[-1]
+        if ok:
+            passed += 1
+            print(f"PASS   {name}  {kind}  {time.time() - start:.0f}s")
+        else:
+            failed += 1
+            reason = "time-out" if code is None else \
+                (done[-1].split("DONE")[-1].strip() if done else
+                 f"exit {code}")
+            print(f"FAIL   {name}  {reason}, log {log}")
+            for line in lines:
+                if "failed assertion" in line or "ERROR" in line:
+                    print(f"       {line.split('] ')[-1]}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
