@@ -1,0 +1,175 @@
+# Tool commands and options
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+EQCHECK ?= eqcheck
+LAYPNR ?= laypnr
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+SBY ?= sby
+SIM_THREADS ?= 1
+BUILD_THREADS ?= 2
+
+# Tools of the machine image, which no package provides
+IMAGE_TOOLS := $(POPPY) $(GATESYN) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) \
+  $(VERIBLE_FORMAT) $(SBY) yosys
+
+.PHONY: tools-check
+
+tools-check:
+	@status=0; for tool in $(IMAGE_TOOLS); do \
+	  if command -v $$tool > /dev/null 2>&1; then \
+	    echo "tools: found $$tool"; \
+	  else \
+	    echo "tools: MISSING $$tool, which no package provides"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# Paths inside templates stay as $IMF_ROOT, so that the mutant runner can
+# point them at a patched copy of rtl/.
+ROOT_REF := $$IMF_ROOT
+RTL_LIST_REF := $(ROOT_REF)/rtl/imf.f
+TB_LIST_REF := $(ROOT_REF)/dv/tb/imf_tb.f
+PROPS_LIST_REF := $(ROOT_REF)/formal/props.f
+
+# Lint
+LINT_DIR := $(BUILD)/lint
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+  $(IMF_ROOT)/lint/verilator.vlt
+# Allow a default in a unique case. The units keep one so that an
+# unreachable state still has a defined next state.
+SLANG_LINT := $(SLANG) --top $(TOP) --quiet -Wextra -Werror \
+  -Wno-case-redundant-default
+
+.PHONY: lint-verilator lint-verilator-asap7 lint-slang lint-slang-asap7 \
+  lint-format
+
+lint: lint-verilator lint-verilator-asap7 lint-slang lint-slang-asap7 \
+  lint-format
+	@echo "lint: all checks passed"
+
+lint-verilator: check-rtl
+	@echo "lint: verilator -Wall, simulation build"
+	$(VERILATOR_LINT) -f $(RTL_LIST)
+
+lint-verilator-asap7: check-rtl
+	@echo "lint: verilator -Wall, ASAP7 macro build"
+	$(VERILATOR_LINT) +define+IMF_ASAP7_MACROS $(MACRO_STUBS) -f $(RTL_LIST)
+
+lint-slang: check-rtl
+	@echo "lint: slang, simulation build"
+	$(SLANG_LINT) -f $(RTL_LIST)
+
+lint-slang-asap7: check-rtl
+	@echo "lint: slang, ASAP7 macro build"
+	$(SLANG_LINT) -D IMF_ASAP7_MACROS $(MACRO_STUBS) -f $(RTL_LIST)
+
+lint-format:
+	@echo "lint: format check of rtl/"
+	@test -n "$(RTL_SOURCES)" || { echo "  no source in rtl/"; exit 1; }
+	@status=0; for file in $(RTL_SOURCES); do \
+	  if $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1; then \
+	    echo "  formatted      $${file#$(IMF_ROOT)/}"; \
+	  else \
+	    echo "  NOT FORMATTED  $${file#$(IMF_ROOT)/}"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# Elaboration
+ELAB_DIR := $(BUILD)/elab
+GATESYN_LINT := $(GATESYN) lint --top $(TOP) --rules chip --no-latches
+
+.PHONY: elab-sim elab-asap7
+
+elab: elab-sim elab-asap7
+	@echo "elab: both builds read clean"
+
+elab-sim: check-rtl
+	@mkdir -p $(ELAB_DIR)/sim
+	@echo "elab: simulation build"
+	cd $(ELAB_DIR)/sim && $(GATESYN_LINT) -f $(RTL_LIST)
+
+elab-asap7: check-rtl
+	@mkdir -p $(ELAB_DIR)/asap7
+	@echo "elab: ASAP7 macro build"
+	cd $(ELAB_DIR)/asap7 && $(GATESYN_LINT) -D IMF_ASAP7_MACROS \
+	  --ours $(MACRO_STUBS) --empty-blackboxes -f $(RTL_LIST)
+
+# Simulation
+SIM_CACHE := $(BUILD)/sim-cache
+SIM_OPTS := --threads $(SIM_THREADS) --build-threads $(BUILD_THREADS)
+SIM_RUN := $(POPPY) sim $(SIM_OPTS) --cache {cache} -f $(RTL_LIST_REF) \
+  -f $(PROPS_LIST_REF) -f $(TB_LIST_REF) --top $(TB_TOP) --seed {seed} +TEST={name} +SEED={seed} \
+  {init} {plusargs}
+SIM_UNIT_RUN := $(POPPY) sim $(SIM_OPTS) --cache {cache} -f {flist} \
+  --top {top} --seed {seed} +TEST={name} +SEED={seed} {init} {plusargs}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
+
+RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
+RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
+  --random-init '$(SIM_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
+  --units $(UNIT_DIR) $(UNIT_POST) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+test:
+	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
+	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
+	  $(TEST_LISTS)
+
+# Coverage
+COV_DIR := $(BUILD)/coverage
+COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
+COV_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line \
+  --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style -j $(BUILD_THREADS) --build-jobs $(BUILD_THREADS) \
+  -Mdir $(COV_DIR)/obj --top-module $(TB_TOP) -f $(RTL_LIST_REF) \
+  -f $(PROPS_LIST_REF) -f $(TB_LIST_REF)
+COV_RUN := $(COV_BIN) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
+  +verilator+coverage+file+{dir}/coverage.dat {init} {plusargs}
+COV_RANDOM_INIT := +verilator+rand+reset+2
+
+coverage:
+	$(RUNNER) --compile '$(COV_BUILD)' --run '$(COV_RUN)' \
+	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) $(TEST_LISTS)
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat \
+	  $(wildcard $(COV_DIR)/runs/*/coverage.dat)
+	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info \
+	  $(COV_DIR)/merged.dat
+	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
+	  --info $(COV_DIR)/merged.info --dat $(COV_DIR)/merged.dat \
+	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN)
+
+# Formal
+FORMAL_DIR := $(BUILD)/formal
+SBY_FILES := $(sort $(wildcard $(IMF_ROOT)/formal/*.sby))
+
+formal:
+	@test -n "$(SBY_FILES)" || { echo "formal: no .sby file in formal/"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	$(PYTHON) $(IMF_ROOT)/scripts/run_formal.py --sby '$(SBY)' \
+	  --out $(FORMAL_DIR) $(SBY_FILES)
+
+# Mutants
+MUTANT_BUILD_CHECK := $(SLANG) --top $(TOP) --quiet -f $(RTL_LIST_REF)
+
+mutants:
+	$(PYTHON) $(IMF_ROOT)/scripts/mutants_run.py --root $(IMF_ROOT) \
+	  --table $(MUTANT_TABLE) --out $(BUILD)/mutants --jobs $(JOBS) \
+	  --build-check '$(MUTANT_BUILD_CHECK)' $(addprefix --only ,$(MUTANT_IDS)) \
+	  -- $(RUNNER_SIM_ARGS) $(TEST_LISTS)
+
+# Synthesis and layout
+TOOL_INCLUDES := $(filter-out %/tools.mk,$(wildcard $(IMF_ROOT)/tools/*.mk))
+-include $(TOOL_INCLUDES)
+
+ifeq ($(shell grep -l '^synth:' $(TOOL_INCLUDES) /dev/null),)
+synth:
+	@echo "synth: no synthesis flow in tools/"; exit 1
+endif
+
+ifeq ($(shell grep -l '^pnr:' $(TOOL_INCLUDES) /dev/null),)
+pnr:
+	@echo "pnr: no layout flow in tools/"; exit 1
+endif
