@@ -1,0 +1,188 @@
+Sequencer, ramp and event timeline
+==================================
+
+The sequencer (``imf_seq``) emits one event record per lead PFD cycle. The
+ramp (``imf_ramp``) turns each record into a frequency control word, and the
+event unit (``imf_evt``) delays the record into the output timeline and drives
+the event pins from it. The preparation pipeline (``imf_seq_prep``) sits inside
+the sequencer and turns a prefetched chirp entry into the numbers a chirp
+needs.
+
+Record timing
+-------------
+
+Every PFD-rate register in these units is enabled by ``pfd_stb_i``, so it
+changes only at PFD edges. The record *for lead cycle L* is the value of the
+sequencer's ``rec_o`` register that is loaded at PFD edge L and holds through
+lead PFD cycle L. The other units keep to this definition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Describes
+     - Loaded at PFD edge
+   * - ``imf_seq.rec_o``, ``ctx_o``
+     - lead cycle L
+     - L
+   * - ``imf_ramp.rec_o``, ``fcw_o``
+     - lead cycle L
+     - L + 1 (``RampLat``)
+   * - ``imf_evt.out_rec_o`` and the event pins
+     - output cycle n = L + ``LeadD``
+     - n
+
+The event unit holds a shift register of ``LeadD`` records. The pins are
+registered from the second-to-last stage at the same edge that loads the last
+stage, so ``out_rec_o``, ``chirp_start_o``, ``tx_en_o``, ``adc_valid_o`` and
+``tx_phase_o`` all change at PFD edge n and describe output cycle n.
+
+Chirp and frame state
+---------------------
+
+A record carries the phase (off, idle, ramp, return) and the ramp-relative
+index k. Inside a frame, k steps by one every PFD cycle. The phase moves from
+idle to ramp when k passes -1, from ramp to return after ``ramp_len - 1``, and
+the chirp ends after ``ramp_len + return_len - 1``. The next chirp then starts
+in the following cycle, or the record drops to off after the frame's last
+chirp. The ends of the phases are compared with equality against indices that
+were computed when the chirp started, so the record logic needs one 18-bit
+increment per cycle. ``frame_end`` marks the last return cycle of the last
+chirp, and ``adc`` opens and closes on equal indices as well.
+
+Each chirp start loads the chirp context (``ctx_o``), the phase-code holding
+register and the TX mask holding register. The shortest chirp (64 + 64 + 8
+cycles) is far longer than ``LeadD``, so the event unit always copies the
+holding registers before the next chirp start overwrites them. Assertions in
+both units check this spacing.
+
+``flag_config_o`` pulses at the start of every chirp whose idle, ramp or
+return length was raised to its minimum.
+
+Preparation and prefetch
+------------------------
+
+One clock after a chirp starts, the sequencer works out the next entry index
+and loop, and requests that entry from the register file. For a frame's last
+chirp the next entry is the frame's first entry, which serves both as the
+return target of that chirp and as the first chirp of the next frame. After
+reset, the first entry is fetched before any sync can be accepted.
+
+The preparation pipeline takes four clocks from a new entry or a new profile
+set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - select the entry's profile
+   * - 2
+     - add idle and jitter, add start and offset, clamp ramp and return, add
+       ``adc_start`` and ``adc_len``
+   * - 3
+     - clamp idle, saturate S, place the ends of ramp and return, bound the ADC
+       window by the ramp
+   * - 4
+     - negate the idle length into the first k
+
+The next chirp's start word is copied into ``ctx_o.next_start`` at a PFD edge
+once the pipeline is ready, always before that chirp's return. An assertion
+checks it.
+
+Sync path
+---------
+
+``sync_i`` passes through ``imf_sync`` with two stages and a rising-edge
+detector. A trigger write reaches the sequencer as a one-clock pulse in the
+clock after the write completes, so its latency is one clock. Both latencies
+are constants, so the slot (0, 1 or 2) of the clock edge that sampled the
+event follows from the slot of the edge that detects it. The sequencer derives
+the slot from ``pfd_stb_i`` and its one-clock delay.
+
+The detected event is entered into a three-bit age register at the bit that
+counts the PFD edges since its sampling cycle P. The register shifts at every
+PFD edge. Its top bit therefore reaches the frame-start decision at PFD edge
+P + 3 for every slot and both sources, and the first record of the frame is
+loaded there. The first chirp start leaves the event unit at output cycle
+P + 3 + ``LeadD`` = P + 12.
+
+The decision takes the frame when ``arm_i`` is set, the sequencer is not in
+a lead frame, and no frame is busy. Busy runs from the accepted event to the
+output-timeline end of its frame, which the sequencer sees as
+``out_rec_i.frame_end``. The copy of busy that the decision reads is cleared
+two PFD cycles late, so that each event is judged by busy as it stood in its
+own cycle P. A sync while busy pulses ``flag_sync_o``, also when ``arm_i`` has
+been cleared during the frame.
+
+``FRAME_COUNT`` is counted from the moment ``arm_i`` is set. When the frame
+that reaches the count ends in the output timeline, ``arm_clear_o`` pulses for
+one clock. If a commit lowers the count below the frames already run, the
+frame that is running is the last.
+
+Commit sequence
+---------------
+
+A commit is applied only while no frame runs in the lead timeline and at
+least ``RampLat + PdLat + 1`` PFD cycles after the last lead frame ended. The
+delay lets the last records of the frame leave the ramp and predistortion
+units before the profiles change under them. The sequence is:
+
+#. Fetch entry ``shadow_first_i`` and its phase code from the shadow tables
+   into a commit buffer. The prefetched first entry of the old configuration
+   stays in place.
+#. Raise ``commit_apply_o`` for one clock. In the same clock the commit buffer
+   replaces the prefetched entry, and the preparation pipeline restarts. From
+   the next clock, ``prof_i`` and ``frame_cfg_i`` carry the new configuration.
+
+A sync that is detected while the shadow fetch runs, or in the clock in which
+the apply would be raised, withholds the apply. The frame starts on the old
+entry and profiles, the commit buffer is dropped, and the commit starts again
+from step 1 after the frame. An event counts from the clock that detects it,
+which is two clocks after the pin edge or the clock of the trigger pulse.
+
+Frequency control word
+----------------------
+
+The ramp computes the word of lead cycle L during PFD cycle L, spread over
+its three clocks so that each clock holds at most one wide add:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock of the PFD cycle
+     - Work
+   * - 0
+     - previous word plus slope (41 bits), distance to ``next_start``
+   * - 1
+     - saturate the sum, compare the distance with ``ret_step``, previous word
+       plus and minus ``ret_step``
+   * - 2
+     - select by phase, loaded at the next PFD edge
+
+The adders read a copy of the slope, the return step and ``next_start`` that
+is one clock late, so that each add starts from a register. The sequencer
+changes these values only at a chirp start or outside the return, one PFD cycle
+or more before the ramp uses them, and assertions check that.
+
+Idle cycles and ramp cycle 0 carry S, every further ramp cycle adds the slope,
+and return cycle 0 adds it once more, so ramp cycle k carries S + k x slope
+and return cycle 0 carries S + ``ramp_len`` x slope while nothing saturates. A
+simulation check compares every ramp word with that product. A return cycle
+moves toward ``next_start`` by ``ret_step`` and takes ``next_start`` once the
+distance is at most ``ret_step``. ``flag_range_o`` pulses for every saturated
+add and at the start of every chirp whose S saturated.
+
+Outside frames the word holds. A ``park_load_i`` pulse is captured and takes
+effect at the next PFD edge: if the record of that lead cycle is outside a
+frame, its word is ``park_i`` x 2^8. A pulse that meets a lead frame is
+dropped and the word is not changed.
+
+Counters
+--------
+
+``frame_ctr_o`` counts frame starts in the output timeline since reset.
+``chirp_ctr_o`` is set to 1 at a frame's first chirp start and counts each
+later chirp start. Both change at the PFD edge of the chirp start, together
+with ``chirp_start_o``.

@@ -1,0 +1,114 @@
+// Output timeline events
+
+module imf_evt
+  import imf_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  pfd_stb_i,
+    input  imf_rec_t              rec_i,
+    input  logic     [PcodeW-1:0] hold_pcode_i,
+    input  logic     [ NumTx-1:0] hold_tx_mask_i,
+    output imf_rec_t              out_rec_o,
+    output logic                  chirp_start_o,
+    output logic     [ NumTx-1:0] tx_en_o,
+    output logic                  adc_valid_o,
+    output logic     [PcodeW-1:0] tx_phase_o,
+    output logic     [CountW-1:0] frame_ctr_o,
+    output logic     [CountW-1:0] chirp_ctr_o
+);
+
+  `include "imf_assert.svh"
+
+  // Delay line
+  imf_rec_t              delay_q       [LeadD];
+  imf_rec_t              due;
+  logic                  pending_start;
+
+  // Outputs
+  logic                  chirp_start_q;
+  logic     [ NumTx-1:0] tx_mask_q;
+  logic     [ NumTx-1:0] tx_en_q;
+  logic                  adc_valid_q;
+  logic     [PcodeW-1:0] tx_phase_q;
+  logic     [CountW-1:0] frame_ctr_q;
+  logic     [CountW-1:0] chirp_ctr_q;
+
+  // Delay the lead record by LeadD PFD cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < LeadD; i++) begin
+        delay_q[i] <= '0;
+      end
+    end else if (pfd_stb_i) begin
+      delay_q[0] <= rec_i;
+      for (int i = 1; i < LeadD; i++) begin
+        delay_q[i] <= delay_q[i-1];
+      end
+    end
+  end
+
+  // Take the record that enters the output timeline at the next PFD edge
+  assign due = delay_q[LeadD-2];
+
+  // Register the strobes with the record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chirp_start_q <= 1'b0;
+      tx_mask_q     <= '0;
+      tx_en_q       <= '0;
+      adc_valid_q   <= 1'b0;
+      tx_phase_q    <= '0;
+    end else if (pfd_stb_i) begin
+      chirp_start_q <= due.chirp_start;
+      adc_valid_q   <= due.adc;
+      if (due.chirp_start) begin
+        tx_mask_q  <= hold_tx_mask_i;
+        tx_phase_q <= hold_pcode_i;
+      end
+      tx_en_q <= (due.phase == PhaseRamp) ? tx_mask_q : '0;
+    end
+  end
+
+  // Count frames and chirps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_ctr_q <= '0;
+      chirp_ctr_q <= '0;
+    end else if (pfd_stb_i && due.chirp_start) begin
+      if (due.frame_start) begin
+        frame_ctr_q <= frame_ctr_q + 1;
+        chirp_ctr_q <= 1;
+      end else begin
+        chirp_ctr_q <= chirp_ctr_q + 1;
+      end
+    end
+  end
+
+  // Mark record fields that only travel on
+  logic unused_due;
+  assign unused_due    = ^{due.in_frame, due.frame_end, due.profile, due.k, due.chirp};
+
+  assign out_rec_o     = delay_q[LeadD-1];
+  assign chirp_start_o = chirp_start_q;
+  assign tx_en_o       = tx_en_q;
+  assign adc_valid_o   = adc_valid_q;
+  assign tx_phase_o    = tx_phase_q;
+  assign frame_ctr_o   = frame_ctr_q;
+  assign chirp_ctr_o   = chirp_ctr_q;
+
+  // Look for a newer chirp start behind the one being consumed
+  always_comb begin
+    pending_start = rec_i.chirp_start;
+    for (int i = 0; i < LeadD - 2; i++) begin
+      pending_start = pending_start || delay_q[i].chirp_start;
+    end
+  end
+
+  `IMF_ASSERT_STB(HoldNotOverwritten_A, due.chirp_start |-> !pending_start)
+  `IMF_ASSERT(OutputsMatchRecord_A,
+              chirp_start_o == out_rec_o.chirp_start && adc_valid_o == out_rec_o.adc)
+  `IMF_ASSERT(TxOnlyInRamp_A, out_rec_o.phase != PhaseRamp |-> tx_en_o == '0)
+  `IMF_ASSERT_KNOWN(OutRecKnown_A, out_rec_o)
+
+endmodule
