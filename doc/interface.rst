@@ -232,8 +232,8 @@ where ``offset`` is the chirp entry's signed offset and sat() clamps to
    * - idle
      - F = S
    * - ramp cycle k
-     - F_k = sat(F_(k-1) + slope), with F_(-1) = S, so F_k = S + k x slope
-       while in range
+     - F_0 = S and F_k = sat(F_(k-1) + slope) for k > 0, so F_k = S + k x
+       slope while in range
    * - return cycle 0
      - E = sat(F_(ramp_len-1) + slope), the exact end value S + ramp_len x slope
    * - return cycle r > 0
@@ -353,15 +353,18 @@ k_m = k - ``MON_LATENCY`` the index of the RF it measured. For an accepted
 sample that is not the first accepted sample of its chirp, the slope error is
 a signed value with 8 fraction bits (units of 2^-8 phase LSB):
 
-  e_s = floor(v / 2^8), v = ((phase - last) x 2^16 - m x b) taken modulo 2^34
-  as a signed 34-bit value
+  e_s = floor(v / 2^8), v = ((phase - last) x 2^16 - n x ``CAL_BEAT_NOM``)
+  taken modulo 2^34 as a signed 34-bit value
 
-where ``last`` is the phase of the previous accepted sample of the chirp, m
-counts eligible samples since it (1 if none was rejected), and b is
-``CAL_BEAT_NOM`` when k_m >= 0 and 0 when k_m < 0. Subtracting the expected
-advance before the wrap keeps a gap of several samples correct while the true
-deviation stays under half a turn. The first accepted sample of a chirp has
-e_s = 0.
+  n = max(k_m, 0) - max(k_last, 0)
+
+where ``last`` and k_last are the phase and k_m of the previous accepted
+sample of the chirp. n counts the ramp cycles between the two RF instants, so
+the expected advance is zero in idle, grows with the gap when samples are
+rejected, and covers only the ramp part of the interval in which the ramp
+starts. Subtracting it before the wrap keeps a gap of several samples correct
+while the true deviation stays under half a turn. The first accepted sample of
+a chirp has e_s = 0.
 
 More than ``MON_CFG.max_gap`` rejected samples in a row end the measurement of
 that chirp: no further sample of the chirp is used and the monitor flag is
@@ -466,7 +469,7 @@ APB behaviour
 
 Every access takes at least one wait state: ``pready_o`` is low in the first
 clock of the access phase. Register accesses complete in the second clock.
-Table reads and writes complete within 12 clocks, once the RAM is free.
+Table reads and writes, and writes to ``PD_SWAP``, complete within 12 clocks.
 
 An access ends with PSLVERR and changes nothing when it:
 
@@ -605,7 +608,8 @@ the value given, others to zero.
    * - 0x04C
      - CAL_BEAT_NOM
      - RW
-     - 31:0 signed, 16 fraction bits, expected phase advance per sample
+     - 31:0 signed, 16 fraction bits, expected phase advance in phase LSB
+       per PFD cycle of the ramp
    * - 0x050
      - CAL_CONV_THR
      - RW
