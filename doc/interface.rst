@@ -329,9 +329,11 @@ The dither bit is d[L] = s_L[0] when ``MASH_CTRL.dither_en`` is set and 0
 otherwise. s is a 23-bit LFSR, s_(L+1) = {s_L[21:0], s_L[22] ^ s_L[17]}. It
 steps once every lead cycle whether dither is on or not. s_0 is the reset
 value of ``MASH_SEED``. A write to ``MASH_SEED`` sets s to the written value
-(zero is replaced by 1) for the first lead cycle that starts after the write
-completes. ``MASH_CTRL`` and ``MOD_LIMITS`` likewise take effect from the
-first lead cycle that starts after the write completes.
+(zero is replaced by 1) for the first lead cycle whose PFD edge is at or after
+the edge at which the write completes. ``MASH_CTRL`` and ``MOD_LIMITS``
+likewise take effect from that lead cycle.
+
+After reset ``div_mod_o`` holds 118 until it presents m[0] during PFD cycle 8.
 
 Linearity monitor
 -----------------
@@ -345,8 +347,9 @@ Other samples are ignored. A sample less than 12 clocks after the previous
 For each eligible sample the monitor computes the phase, an 18-bit unsigned
 angle where 2^18 is a full turn, with an error of at most 3 LSB against
 double-precision ``atan2(Q, I)`` for every vector whose magnitude is above
-1/64 of full scale (512), and the magnitude in input LSB. A magnitude below
-``MON_CFG.min_mag`` rejects the sample.
+1/64 of full scale (512), and the magnitude in input LSB with an error below
+1 LSB. A magnitude below ``MON_CFG.min_mag`` rejects the sample, so a vector
+within 1 LSB of the threshold may go either way.
 
 Let k be the sample's ramp-relative index at arrival and
 k_m = k - ``MON_LATENCY`` the index of the RF it measured. For an accepted
@@ -366,8 +369,9 @@ starts. Subtracting it before the wrap keeps a gap of several samples correct
 while the true deviation stays under half a turn. The first accepted sample of
 a chirp has e_s = 0.
 
-More than ``MON_CFG.max_gap`` rejected samples in a row end the measurement of
-that chirp: no further sample of the chirp is used and the monitor flag is
+Clearing and setting ``CAL_CTRL.en`` inside a chirp does not restart the
+chirp's measurement. More than ``MON_CFG.max_gap`` rejected samples in a row
+end the measurement of that chirp: no further sample of the chirp is used and the monitor flag is
 set.
 
 Calibration
@@ -511,6 +515,13 @@ Concurrent requests
      - ``arm`` is set
    * - ``arm`` cleared while a frame runs
      - the frame finishes, no further frame starts
+   * - ``CTRL.commit`` written while a commit is pending
+     - merged with the pending commit, no error
+   * - ``CTRL.arm`` written alone in the clock in which the first commit is
+       applied
+     - refused, configuration flag set
+   * - one ``CTRL`` write changing ``sync_src`` and setting ``trigger``
+     - the trigger is taken with the new ``sync_src``
    * - partial entry (words written without the last word)
      - staged only, the RAM is unchanged; reads return the RAM
 
