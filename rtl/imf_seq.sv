@@ -95,6 +95,7 @@ module imf_seq
   imf_chirp_t                     entry_q;
   logic           [   PcodeW-1:0] entry_pcode_q;
   logic                           entry_valid_q;
+  logic                           configured_q;
   logic           [ChirpIdxW-1:0] next_idx_q;
   logic           [    LoopW-1:0] next_loop_q;
   logic                           prep_ready;
@@ -509,7 +510,8 @@ module imf_seq
   assign commit_window = !rec_q.in_frame && settle_done && !sync_hit && !advance_q;
   assign start_chirp_fetch = !fetch_req_q && chirp_fetch_q && !advance_q;
   assign start_first_fetch  = !fetch_req_q && !chirp_fetch_q && !advance_q && !rec_q.in_frame
-                              && !entry_valid_q && (commit_state_q == CommitIdle);
+                              && !entry_valid_q && configured_q
+                              && (commit_state_q == CommitIdle);
   assign start_commit_fetch = !fetch_req_q && !chirp_fetch_q && !start_first_fetch
                               && (commit_state_q == CommitIdle) && commit_pending_i
                               && commit_window;
@@ -588,12 +590,18 @@ module imf_seq
   end
 
   // Store fetched entries
+  // The active tables hold nothing until the first commit, so no entry is
+  // fetched from them before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q       <= '0;
       entry_pcode_q <= '0;
       entry_valid_q <= 1'b0;
+      configured_q  <= 1'b0;
     end else begin
+      if (apply) begin
+        configured_q <= 1'b1;
+      end
       if (fetch_ack && !fetch_shadow_q) begin
         entry_q       <= fetch_rsp_i.chirp;
         entry_pcode_q <= fetch_rsp_i.pcode;
