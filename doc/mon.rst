@@ -34,10 +34,11 @@ so it never stalls, although samples come at most once every 12 clocks.
        correction, magnitude rounding
    * - unwrap stage 1
      - 1
-     - magnitude test, chirp state, phase difference, gap count m
+     - magnitude test, chirp state, phase difference, ramp cycle count n,
+       copy of ``CAL_BEAT_NOM``
    * - unwrap stage 2
      - 1
-     - m times ``CAL_BEAT_NOM`` as two 10 x 16 products
+     - n times ``CAL_BEAT_NOM`` as a 10 x 32 and a 9 x 32 product
    * - unwrap stage 3
      - 1
      - sum of the two products, the expected advance
@@ -109,9 +110,10 @@ after reset always passes.
 A sample that passes is taken when it is eligible in the clock of its
 ``valid_i``: ``cal_cfg_i.en`` is set, ``rec_i.profile`` equals
 ``cal_cfg_i.profile`` and ``rec_i.phase`` is idle or ramp. The same clock
-decides whether k_m = ``rec_i.k`` - ``mon_cfg_i.latency`` is at least zero and
-captures ``profile``, ``k``, ``adc`` and ``chirp`` from ``rec_i``. Dropped and
-ineligible samples leave no trace in the unwrap, so they are not counted in m.
+forms k_m = ``rec_i.k`` - ``mon_cfg_i.latency``, clamps it to the ramp
+position max(k_m, 0), a 17-bit unsigned number, and captures ``profile``,
+``k``, ``adc`` and ``chirp`` from ``rec_i``. Dropped and ineligible samples
+leave no trace in the unwrap.
 
 A taken sample starts a new chirp when any of these holds:
 
@@ -125,7 +127,8 @@ Phase and magnitude
 -------------------
 
 ``imf_cordic`` has the parameters below. ``imf_mon`` uses the defaults and a
-tag word of 37 bits (the chirp-start and k_m bits plus the four record tags).
+tag word of 56 bits (the chirp-start bit and the ramp position plus the four
+record tags).
 
 .. list-table::
    :header-rows: 1
@@ -402,10 +405,11 @@ test must allow that band of one LSB.
 Unwrap
 ------
 
-The unwrap keeps four state registers for the current chirp: whether it has
-an accepted phase, the last accepted phase ``last``, the run of rejections
-since then and whether the chirp's measurement has ended. A sample that starts
-a new chirp sees them cleared. In the first unwrap stage:
+The unwrap keeps five state registers for the current chirp: whether it has
+an accepted phase, the last accepted phase ``last``, the ramp position
+max(k_last, 0) of that sample, the run of rejections since then and whether
+the chirp's measurement has ended. A sample that starts a new chirp sees them
+cleared. In the first unwrap stage:
 
 * the sample is rejected when ``mag`` < ``min_mag``,
 * an ended chirp uses no sample. Its output has ``accepted`` = 0 and
@@ -414,17 +418,27 @@ a new chirp sees them cleared. In the first unwrap stage:
   ``max_gap``, the measurement of the chirp ends. That sample's output has
   ``ended`` = 1 and ``flag_o`` pulses,
 * otherwise the sample is accepted. It is ``first`` when the chirp has no
-  accepted phase yet. Otherwise m = run + 1. The run clears and ``last``
-  takes the phase.
+  accepted phase yet. Otherwise n = max(k_m, 0) - max(k_last, 0), the
+  difference of the two ramp positions, as an 18-bit signed number. The run
+  clears, ``last`` takes the phase and the stored position takes the
+  sample's.
 
-The next three stages form, for an accepted sample that is not first,
+The stage also copies ``CAL_BEAT_NOM`` into the pipeline. The next three
+stages form, for an accepted sample that is not first,
 
-  v = ((phase - last) x 2^16 - m x b) modulo 2^34, e_s = floor(v / 2^8)
+  v = ((phase - last) x 2^16 - n x b) modulo 2^34, e_s = floor(v / 2^8)
 
-with v read as a signed 34-bit number, b = ``CAL_BEAT_NOM`` when k_m >= 0 and
-0 otherwise. The product m x b is split into m x b[15:0] and m x b[31:16],
-each at most 10 x 16 bits, and the halves are joined in the next stage. Every
-other output (first, rejected or ended) has e_s = 0. ``out_o`` carries the
+with v read as a signed 34-bit number and b = ``CAL_BEAT_NOM``, the expected
+advance per ramp cycle. n is zero while both samples lie before the ramp, and
+across the ramp start it counts only the ramp cycles, so the idle part of the
+interval expects no advance. A rejection gap needs no special count, because
+n spans it.
+
+Only the low 34 bits of n x b reach v. Stage 2 therefore splits n into
+n[8:0], taken as unsigned, and n[17:9], taken as signed. It keeps the low
+34 bits of n[8:0] x b and the low 25 bits of n[17:9] x b. Stage 3 adds the
+second product, shifted up by 9 bits, to the first modulo 2^34. Every other output (first, rejected or ended)
+has n = 0 and a phase difference of 0, so e_s = 0. ``out_o`` carries the
 phase and magnitude of every output, so rejected samples show their
 magnitude too.
 
@@ -433,8 +447,8 @@ Timing of the inputs
 
 Eligibility, k_m and the tags use ``rec_i``, ``cal_cfg_i.en``,
 ``cal_cfg_i.profile`` and ``mon_cfg_i.latency`` at the edge that samples
-``valid_i``. ``min_mag`` and ``max_gap`` are used at the 23rd edge after it
-and ``CAL_BEAT_NOM`` at the 24th. ``valid_o`` is high at the 27th edge. A
+``valid_i``. ``min_mag``, ``max_gap`` and ``CAL_BEAT_NOM`` are used at the
+23rd edge after it. ``valid_o`` is high at the 27th edge. A
 spacing violation pulses ``flag_o`` at the next edge. The end of a chirp's
 measurement pulses it at the 24th edge.
 
@@ -459,6 +473,11 @@ Assertions
    * - ``CordicSpacing``, ``OutputSpacing``
      - samples into the CORDIC and pulses of ``valid_o`` are at least
        12 clocks apart
+   * - ``CyclesNotBackward``
+     - n is never negative, because k_m only grows within a chirp
+   * - ``ExpectIsProduct``
+     - the joined products equal the low 34 bits of n x ``CAL_BEAT_NOM``
+       computed as one product
    * - ``FirstHasNoError``, ``RejectedHasNoError``
      - e_s is zero on first, rejected and ended outputs
    * - ``FirstIsAccepted``, ``AcceptedNotEnded``
@@ -473,8 +492,12 @@ Each iteration stage is one 23-bit add or subtract per word, chosen by the
 sign bit of the previous stage's y. Stage 0 holds a 17-bit negation and a
 6-bit leading-zero count, stage 1 a 3-level shifter. The round stage holds the
 constant multiply of a 20-bit x by an 18-bit constant and the 23-bit angle
-rounding. The output stage holds a 24-bit add and a 4-level shifter. No
-stage has more than one wide add or one multiply.
+rounding. The output stage holds a 24-bit add and a 4-level shifter. In the
+unwrap, stage 1 holds two 18-bit subtractions side by side, stage 2 the two
+products of n, stage 3 a 34-bit add and stage 4 a 34-bit subtraction. No
+stage has more than one wide add or one multiply. Stage 2 multiplies the
+copy of ``CAL_BEAT_NOM`` taken in stage 1 rather than the port, because a
+product that starts at the port misses the clock by the input budget.
 
 References
 ----------

@@ -30,15 +30,17 @@ module imf_mon
   // Word formats
   localparam int unsigned SpacingW = $clog2(SamplePeriod + 1);
   localparam int unsigned RunW = MaxGapW + 1;
-  localparam int unsigned HalfW = BeatNomW / 2;
-  localparam int unsigned LowProdW = RunW + HalfW;
-  localparam int unsigned HighProdW = RunW + 1 + HalfW;
+  localparam int unsigned PosW = KW - 1;
   localparam int unsigned DevW = BeatPhaseW + BeatNomFracW;
+  localparam int unsigned LowCycleW = KW / 2;
+  localparam int unsigned HighCycleW = KW - LowCycleW;
+  localparam int unsigned LowProdW = LowCycleW + 1 + BeatNomW;
+  localparam int unsigned HighProdW = HighCycleW + BeatNomW;
 
   // Tags that travel with a sample
   typedef struct packed {
     logic                 restart;
-    logic                 ramp;
+    logic [PosW-1:0]      pos;
     logic [ProfileW-1:0]  profile;
     logic signed [KW-1:0] k;
     logic                 adc;
@@ -66,13 +68,21 @@ module imf_mon
   // Decide eligibility at arrival
   logic eligible;
   logic take;
-  logic in_ramp;
 
   assign eligible = cal_cfg_i.en
                   && (rec_i.profile == cal_cfg_i.profile)
                   && ((rec_i.phase == PhaseIdle) || (rec_i.phase == PhaseRamp));
   assign take = valid_i && !too_early && eligible;
-  assign in_ramp = $signed({rec_i.k[KW-1], rec_i.k}) >= $signed({1'b0, KW'(mon_cfg_i.latency)});
+
+  // Clamp k_m at the ramp start
+  // A non-negative k_m is at most the largest k, so the bit below its sign is zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [    KW:0] k_m;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [PosW-1:0] ramp_pos;
+
+  assign k_m = $signed({rec_i.k[KW-1], rec_i.k}) - $signed({1'b0, KW'(mon_cfg_i.latency)});
+  assign ramp_pos = k_m[KW] ? '0 : k_m[PosW-1:0];
 
   // Spot chirp boundaries between samples
   logic             start_seen_q;
@@ -101,7 +111,7 @@ module imf_mon
 
   always_comb begin
     arrive_tag_d.restart = restart;
-    arrive_tag_d.ramp    = in_ramp;
+    arrive_tag_d.pos     = ramp_pos;
     arrive_tag_d.profile = rec_i.profile;
     arrive_tag_d.k       = rec_i.k;
     arrive_tag_d.adc     = rec_i.adc;
@@ -162,6 +172,7 @@ module imf_mon
   // Apply the chirp state to the measured sample
   logic                  have_last_q;
   logic [BeatPhaseW-1:0] last_q;
+  logic [      PosW-1:0] last_pos_q;
   logic [      RunW-1:0] run_q;
   logic                  ended_q;
 
@@ -191,14 +202,16 @@ module imf_mon
     if (!rst_ni) begin
       have_last_q <= 1'b0;
       last_q      <= '0;
+      last_pos_q  <= '0;
       run_q       <= '0;
       ended_q     <= 1'b0;
     end else if (cordic_valid) begin
       have_last_q <= have_last || accept;
       ended_q     <= ended || end_now;
       if (accept) begin
-        last_q <= cordic_phase;
-        run_q  <= '0;
+        last_q     <= cordic_phase;
+        last_pos_q <= cordic_tag.pos;
+        run_q      <= '0;
       end else if (ended) begin
         run_q <= run;
       end else begin
@@ -207,13 +220,16 @@ module imf_mon
     end
   end
 
-  // Stage 1: difference and gap count
+  // Stage 1: phase difference and ramp cycle count n
   logic                          gap_valid_q;
   imf_mon_out_t                  gap_out_q;
   logic         [BeatPhaseW-1:0] gap_diff_q;
-  logic         [      RunW-1:0] gap_count_q;
-  logic                          gap_ramp_q;
+  logic signed  [        KW-1:0] gap_n_q;
+  logic signed  [  BeatNomW-1:0] gap_beat_q;
   imf_mon_out_t                  gap_out_d;
+  logic signed  [        KW-1:0] cycles;
+
+  assign cycles = $signed({1'b0, cordic_tag.pos}) - $signed({1'b0, last_pos_q});
 
   always_comb begin
     gap_out_d          = '0;
@@ -230,29 +246,40 @@ module imf_mon
 
   always_ff @(posedge clk_i) begin
     if (cordic_valid) begin
-      gap_out_q   <= gap_out_d;
-      gap_diff_q  <= measure ? cordic_phase - last_q : '0;
-      gap_count_q <= measure ? run_next : '0;
-      gap_ramp_q  <= cordic_tag.ramp;
+      gap_out_q  <= gap_out_d;
+      gap_diff_q <= measure ? cordic_phase - last_q : '0;
+      gap_n_q    <= measure ? cycles : '0;
+      gap_beat_q <= cal_cfg_i.beat_nom;
     end
   end
 
-  // Stage 2: multiply the gap count by the nominal advance in two halves
-  logic                          prod_valid_q;
-  imf_mon_out_t                  prod_out_q;
-  logic         [BeatPhaseW-1:0] prod_diff_q;
-  logic         [  LowProdW-1:0] prod_low_q;
-  logic signed  [ HighProdW-1:0] prod_high_q;
-  logic signed  [  BeatNomW-1:0] beat;
+  // Stage 2: multiply the two halves of n by the nominal advance
+  // Multiply the copy of the advance taken in stage 1, because a product that
+  // starts at the port misses the clock by the input budget. Only the low 34
+  // bits of the advance count, so the upper bits of both products are dropped.
+  logic                              prod_valid_q;
+  imf_mon_out_t                      prod_out_q;
+  logic         [    BeatPhaseW-1:0] prod_diff_q;
+  logic         [          DevW-1:0] prod_low_q;
+  logic         [DevW-LowCycleW-1:0] prod_high_q;
+  logic         [     LowCycleW-1:0] cycles_low;
+  logic signed  [    HighCycleW-1:0] cycles_high;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed  [      LowProdW-1:0] low_product;
+  logic signed  [     HighProdW-1:0] high_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign beat = gap_ramp_q ? cal_cfg_i.beat_nom : '0;
+  assign cycles_low   = gap_n_q[LowCycleW-1:0];
+  assign cycles_high  = gap_n_q[KW-1:LowCycleW];
+  assign low_product  = $signed({1'b0, cycles_low}) * gap_beat_q;
+  assign high_product = cycles_high * gap_beat_q;
 
   always_ff @(posedge clk_i) begin
     if (gap_valid_q) begin
       prod_out_q  <= gap_out_q;
       prod_diff_q <= gap_diff_q;
-      prod_low_q  <= gap_count_q * beat[HalfW-1:0];
-      prod_high_q <= $signed({1'b0, gap_count_q}) * $signed(beat[BeatNomW-1:HalfW]);
+      prod_low_q  <= low_product[DevW-1:0];
+      prod_high_q <= high_product[DevW-LowCycleW-1:0];
     end
   end
 
@@ -266,7 +293,7 @@ module imf_mon
     if (prod_valid_q) begin
       expect_out_q  <= prod_out_q;
       expect_diff_q <= prod_diff_q;
-      expect_q      <= DevW'({prod_high_q, HalfW'(0)}) + DevW'(prod_low_q);
+      expect_q      <= {prod_high_q, LowCycleW'(0)} + prod_low_q;
     end
   end
 
@@ -312,6 +339,12 @@ module imf_mon
   assign flag_o  = flag_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  logic signed [KW+BeatNomW-1:0] advance_ref;
+
+  assign advance_ref = gap_n_q * gap_beat_q;
+`endif
+
   // The end-to-end checks look back Latency clocks, which Verilator flags as costly.
   /* verilator lint_off TICKCOUNT */
   `IMF_ASSERT(TagsFollowSample, valid_o |-> $past(take, Latency) && out_o.profile == $past
@@ -326,6 +359,8 @@ module imf_mon
   `IMF_ASSERT(FirstIsAccepted, valid_o && out_o.first |-> out_o.accepted)
   `IMF_ASSERT(AcceptedNotEnded, valid_o && out_o.accepted |-> !out_o.ended)
   `IMF_ASSERT(RejectedHasNoError, valid_o && !out_o.accepted |-> out_o.slope_err == '0)
+  `IMF_ASSERT(CyclesNotBackward, gap_valid_q |-> !gap_n_q[KW-1])
+  `IMF_ASSERT(ExpectIsProduct, expect_valid_q |-> expect_q == DevW'($past(advance_ref, 2)))
   `IMF_ASSERT_KNOWN(ValidKnown, valid_o)
   `IMF_ASSERT_KNOWN(FlagKnown, flag_o)
   `IMF_ASSERT(OutputKnown, valid_o |-> !$isunknown(out_o))
