@@ -202,15 +202,17 @@ frame's first chirp is high during output cycle P + 12. For a trigger write,
 P is the cycle that contains the edge at which the write completes. The
 latency is the same for every frame and on every chip that shares the strobe.
 
-``FRAME_COUNT.count`` frames run, each started by its own sync event. When
-the last has ended, ``CTRL.arm`` clears. A count of zero runs frames until
-``arm`` is cleared by software. Clearing ``arm`` lets a running frame finish
-and then stops.
+``FRAME_COUNT.count`` frames run, each started by its own sync event, counted
+from the write that sets ``arm``. ``CTRL.arm`` clears when the last of them
+ends in the output timeline. A count of zero runs frames until ``arm`` is
+cleared by software. Clearing ``arm`` lets a running frame finish and then
+stops. Writing 1 to ``arm`` while it is set changes nothing. If a commit
+lowers the count below the frames already run, the running frame is the last.
 
 A sync event while a frame is busy is ignored and sets the sync-during-frame
-flag. A frame is busy from the event that started it to the end of its last
-return in the output timeline. A sync event while not armed is ignored
-without a flag.
+flag, also when ``arm`` was cleared during that frame. A frame is busy from the
+event that started it to the end of its last return in the output timeline. A
+sync event while not armed and not busy is ignored without a flag.
 
 Frequency control word
 ----------------------
@@ -322,8 +324,10 @@ moduli obey, bit-exact,
 
   2^24 x m[L] = u[L] + d[L] - d[L-1] - (a3[L] - 3 a3[L-1] + 3 a3[L-2] - a3[L-3])
 
-A clamped modulus sets the modulus range flag. With dither off and F = 0 the
-modulus is N on every cycle.
+A clamped modulus sets the modulus range flag. With dither off and F = 0, the
+modulus is N on every cycle once the three accumulators are zero, as they
+are after reset. Residues left by an earlier fraction still give a pattern
+around N whose running sum of (m - N) stays within -3 .. 4.
 
 The dither bit is d[L] = s_L[0] when ``MASH_CTRL.dither_en`` is set and 0
 otherwise. s is a 23-bit LFSR, s_(L+1) = {s_L[21:0], s_L[22] ^ s_L[17]}. It
@@ -452,8 +456,11 @@ shadow configuration ends with PSLVERR and changes nothing.
 
 A commit is applied between frames:
 
-* when no frame is busy in the lead timeline, as soon as possible,
-* otherwise at the end of the running frame in the lead timeline.
+* when no frame is busy in the lead timeline, within 6 PFD cycles of the
+  commit write, but no earlier than 4 PFD cycles after the last lead frame
+  ended, so that its last words have left the ramp and predistortion,
+* otherwise at the end of the running frame in the lead timeline, with the
+  same 4-cycle distance.
 
 Before it applies a commit, the sequencer fetches the next frame's first
 entry and phase code from the shadow tables. It then copies every shadow
@@ -522,6 +529,8 @@ Concurrent requests
      - refused, configuration flag set
    * - one ``CTRL`` write changing ``sync_src`` and setting ``trigger``
      - the trigger is taken with the new ``sync_src``
+   * - a staging word written while a commit is pending
+     - PSLVERR, like every shadow write
    * - partial entry (words written without the last word)
      - staged only, the RAM is unchanged; reads return the RAM
 
