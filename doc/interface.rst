@@ -327,7 +327,7 @@ moduli obey, bit-exact,
 A clamped modulus sets the modulus range flag. With dither off and F = 0, the
 modulus is N on every cycle once the three accumulators are zero, as they
 are after reset. Residues left by an earlier fraction still give a pattern
-around N whose running sum of (m - N) stays within -3 .. 4.
+around N whose running sum of (m - N) stays within -3 .. 3.
 
 The dither bit is d[L] = s_L[0] when ``MASH_CTRL.dither_en`` is set and 0
 otherwise. s is a 23-bit LFSR, s_(L+1) = {s_L[21:0], s_L[22] ^ s_L[17]}. It
