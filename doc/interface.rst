@@ -249,8 +249,10 @@ word of the frame's first chirp. A return that does not reach S_next leaves a
 step at the next idle.
 
 Outside frames the FCW holds its last value. After reset it is
-``PARK`` x 2^8. A write to ``PARK`` while no frame runs in the lead timeline
-sets the held value from the first PFD edge after the write completes.
+``PARK`` x 2^8. A write to ``PARK`` sets the held value for the first lead
+cycle whose PFD edge is at or after the edge at which the write completes,
+when no frame runs in the lead timeline in that cycle. A write whose first
+such cycle falls inside a lead frame leaves the held value alone.
 
 Every saturation in this section sets the modulus range flag.
 
