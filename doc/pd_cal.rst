@@ -71,11 +71,26 @@ Swaps
 -----
 
 A swap request from the bus (``PD_SWAP``) or from calibration sets
-``pend[p]``. A request that meets a set ``pend[p]`` merges with it and pulses
-the collision flag. Pending swaps apply in slot 0 of a record with
-``chirp_start`` inside a lead frame, and in any clock while ``in_frame`` is
-low. A request in the same clock as the apply stays pending for the next chirp
-and raises no collision, because the first request is the one being served.
+``pend[p]`` at once. A request that meets a set ``pend[p]`` merges with it and
+pulses the collision flag. Pending swaps apply in slot 0 of a record with
+``chirp_start`` inside a lead frame, and while ``in_frame`` is low. A request
+in the same clock as the apply stays pending for the next chirp and raises no
+collision, because the first request is the one being served.
+
+A bus swap belongs to the PFD cycle that holds the clock edge at which its
+APB write completes. That edge comes two clocks after the unit takes the
+request, which is always in the PFD cycle after the one that takes it, and
+the record of that cycle reaches the unit one PFD cycle later still. So the
+unit decides each bus request in the second slot 0 after the clock that took
+it, against the record on its inputs there.
+
+* If that record starts a chirp, the request waits for the next chirp start.
+* Outside a lead frame it applies there, 2 to 4 clocks after the write
+  completes.
+* Otherwise it applies at the next chirp start.
+
+A calibration request belongs to the cycle of the record on the inputs when
+it is taken, so it applies at the next slot 0 with ``chirp_start``.
 
 The bus is refused, with nothing changed, for a write to an active bank, a
 write while ``pend[p]`` is set, a write to either bank of the profile owned by
@@ -116,12 +131,10 @@ Each multiply stage holds products of at most 20 x 17 bits. A node whose
 valid bit is clear reads as zero, and the valid bits clear in one clock when
 a pass starts.
 
-The monitor hands a sample over some clocks after it arrived, so
-``imf_cal`` delays the chirp start and ramp end events of the record by 96
-clocks before they select which samples belong to the pass. Samples that
-count (``k_m >= 0`` or in the ADC window) arrive at least 192 clocks after
-their chirp start, so this works when the monitor's latency is below 96
-clocks.
+The monitor hands every sample over exactly 27 clocks after the clock in
+which it arrived, with the output record of that clock. ``imf_cal`` delays
+the chirp start and ramp end events of the output record by the same 27
+clocks, so each event meets the samples of its own clock.
 
 Pass and update sequence
 ------------------------
@@ -133,9 +146,9 @@ and the delayed end event has drained the pipeline, the engine runs these
 steps.
 
 #. Discard the pass if the count is below ``CAL_MIN_SAMPLES``.
-#. Divide the slope sum by the slope count (48 clocks), then the square sum
-   by the count (48 clocks), then take the square root (24 clocks). Both use
-   one restoring divider and one digit-by-digit square root.
+#. Divide the slope sum by the slope count and the square sum by the count
+   at the same time, in two restoring dividers (48 clocks), then take the
+   square root digit by digit (24 clocks).
 #. Set the converged flag, or detect divergence, request the rollback swap and
    stop.
 #. Unless frozen, read T from the active bank and G, compute
@@ -146,7 +159,11 @@ steps.
    chirps.
 
 With the table RAMs free the update takes 256 clocks plus about 6 clocks of
-pipeline. When another profile's window holds the RAM of the shadow or active
+pipeline. From the clock in which the ramp of the K-th chirp ends in the
+output record to the swap request, the engine then takes 367 clocks: 27 of
+event delay, 1 of drain, 49 of division, 25 of root, 1 of decision, 263 of
+update and 1 to register the request. In the recipe the next chirp of the lead
+timeline starts 456 clocks after that ramp end, so the swap applies at it. When another profile's window holds the RAM of the shadow or active
 bank, predistortion takes two slots in three, so by count the update takes about 770
 clocks, inside the limit of 900. A bus access adds one clock.
 

@@ -28,9 +28,10 @@ module imf_cal
   localparam int unsigned SlopeSumW = 48;
   localparam int unsigned RootW = SqSumW / 2;
   localparam int unsigned PassW = 16;
-  // Samples reach this unit up to the monitor's latency after they arrive, so chirp
-  // events from the record are delayed by more than that before they gate binning.
-  localparam int unsigned EventDelay = 96;
+  // The monitor hands each sample over exactly MonPipeLat clocks after it
+  // arrives, so chirp events delayed by the same amount meet the samples of
+  // their own clock.
+  localparam int unsigned EventDelay = MonPipeLat;
   localparam logic [CalRmsW-1:0] RmsMax = '1;
   localparam logic signed [CalMeanW-1:0] MeanMax = {1'b0, {(CalMeanW - 1) {1'b1}}};
   localparam logic signed [CalMeanW-1:0] MeanMin = {1'b1, {(CalMeanW - 1) {1'b0}}};
@@ -40,8 +41,7 @@ module imf_cal
     StCollect,
     StWaitEnd,
     StDrain,
-    StMean,
-    StSquare,
+    StDivide,
     StRoot,
     StDecide,
     StUpdate,
@@ -63,6 +63,9 @@ module imf_cal
   logic [CalChirpW-1:0] chirps;
   logic en_q;
   logic [ProfileW-1:0] profile_q;
+  logic [PdStepW-1:0] step_q;
+  logic signed [CalScaleW-1:0] scale_q;
+  logic [CalMuW-1:0] mu_q;
   logic restart;
 
   // Chirp events in the output timeline
@@ -91,12 +94,20 @@ module imf_cal
 
   // End of pass arithmetic
   logic div_start;
-  logic [SqSumW-1:0] div_num;
-  logic [CntW-1:0] div_den;
-  logic div_busy;
-  logic div_done;
-  logic [SqSumW-1:0] div_quot;
-  logic div_rem_nonzero;
+  logic square_start;
+  logic square_busy;
+  logic square_done;
+  logic [SqSumW-1:0] square_quot;
+  logic square_rem_nonzero;
+  logic mean_start;
+  logic mean_busy;
+  logic mean_done;
+  logic [SlopeSumW-1:0] mean_quot;
+  logic mean_rem_nonzero;
+  logic mean_zero_q;
+  logic signed [SlopeSumW:0] mean_wide_q;
+  logic mean_high;
+  logic mean_low;
   logic root_start;
   logic root_busy;
   logic root_done;
@@ -153,6 +164,19 @@ module imf_cal
       en_q      <= cal_cfg_i.en;
       profile_q <= profile;
       pend_q    <= pend;
+    end
+  end
+
+  // Register the datapath settings, which change only between passes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q  <= '0;
+      scale_q <= '0;
+      mu_q    <= '0;
+    end else begin
+      step_q  <= prof_i[profile].pd_step;
+      scale_q <= cal_cfg_i.scale;
+      mu_q    <= cal_cfg_i.mu_shift;
     end
   end
 
@@ -227,8 +251,8 @@ module imf_cal
       .counted_i    (counted_q && !event_out.start),
       .advance_i    (advance_i),
       .latency_i    (mon_cfg_i.latency),
-      .scale_i      (cal_cfg_i.scale),
-      .step_i       (prof_i[profile].pd_step),
+      .scale_i      (scale_q),
+      .step_i       (step_q),
       .clear_i      (acc_clear),
       .busy_o       (acc_busy),
       .sq_sum_o     (sq_sum),
@@ -240,31 +264,39 @@ module imf_cal
       .node_data_o  (node_data)
   );
 
-  // Divide the sums and take the root one after the other
+  // Divide both sums at once, then take the root of the mean square
   assign slope_mag = slope_sum[SlopeSumW-1] ? -slope_sum : slope_sum;
-
-  always_comb begin
-    div_num = sq_sum;
-    div_den = count;
-    if (state_q == StDrain) begin
-      div_num = slope_mag;
-      div_den = slope_count;
-    end
-  end
+  assign square_start = div_start && (count != '0);
+  assign mean_start = div_start && (slope_count != '0);
 
   imf_cal_div #(
       .NumW(SqSumW),
       .DenW(CntW)
-  ) u_div (
+  ) u_square_div (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (div_start),
-      .num_i        (div_num),
-      .den_i        (div_den),
-      .busy_o       (div_busy),
-      .done_o       (div_done),
-      .quot_o       (div_quot),
-      .rem_nonzero_o(div_rem_nonzero)
+      .start_i      (square_start),
+      .num_i        (sq_sum),
+      .den_i        (count),
+      .busy_o       (square_busy),
+      .done_o       (square_done),
+      .quot_o       (square_quot),
+      .rem_nonzero_o(square_rem_nonzero)
+  );
+
+  imf_cal_div #(
+      .NumW(SlopeSumW),
+      .DenW(CntW)
+  ) u_mean_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (mean_start),
+      .num_i        (slope_mag),
+      .den_i        (slope_count),
+      .busy_o       (mean_busy),
+      .done_o       (mean_done),
+      .quot_o       (mean_quot),
+      .rem_nonzero_o(mean_rem_nonzero)
   );
 
   imf_cal_sqrt #(
@@ -273,25 +305,36 @@ module imf_cal
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(root_start),
-      .rad_i  (div_quot),
+      .rad_i  (square_quot),
       .busy_o (root_busy),
       .done_o (root_done),
       .root_o (root)
   );
 
-  // Round the mean toward minus infinity
+  // Round the mean toward minus infinity, one clock before it saturates
   assign mean_wide = mean_negative_q ? -$signed(
-      {1'b0, div_quot}
-  ) - (SlopeSumW + 1)'(div_rem_nonzero) : $signed(
-      {1'b0, div_quot}
+      {1'b0, mean_quot}
+  ) - (SlopeSumW + 1)'(mean_rem_nonzero) : $signed(
+      {1'b0, mean_quot}
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_wide_q <= '0;
+    end else begin
+      mean_wide_q <= mean_wide;
+    end
+  end
+
+  assign mean_high = !mean_wide_q[SlopeSumW] && (|mean_wide_q[SlopeSumW-1:CalMeanW-1]);
+  assign mean_low  = mean_wide_q[SlopeSumW] && !(&mean_wide_q[SlopeSumW-1:CalMeanW-1]);
 
   imf_cal_upd u_upd (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (upd_start),
       .abort_i     (upd_abort),
-      .mu_i        (cal_cfg_i.mu_shift),
+      .mu_i        (mu_q),
       .pend_i      (pend),
       .rd_req_o    (upd_rd_req),
       .rd_index_o  (upd_rd_index),
@@ -357,46 +400,39 @@ module imf_cal
             pass_flag_d = 1'b1;
             state_d     = StCollect;
             acc_clear   = 1'b1;
-          end else if (slope_count == '0) begin
-            mean_d  = '0;
-            state_d = StSquare;
           end else begin
             div_start = 1'b1;
-            state_d   = StMean;
+            state_d   = StDivide;
           end
         end
       end
-      StMean: begin
-        if (div_done) begin
-          if (mean_wide > (SlopeSumW + 1)'(MeanMax)) begin
-            mean_d = MeanMax;
-          end else if (mean_wide < (SlopeSumW + 1)'(MeanMin)) begin
-            mean_d = MeanMin;
+      StDivide: begin
+        if (!square_busy && !mean_busy) begin
+          if (count == '0) begin
+            rms_d   = '0;
+            state_d = StDecide;
           end else begin
-            mean_d = mean_wide[CalMeanW-1:0];
+            root_start = 1'b1;
+            state_d    = StRoot;
           end
-          state_d = StSquare;
-        end
-      end
-      StSquare: begin
-        if (count == '0) begin
-          rms_d   = '0;
-          state_d = StDecide;
-        end else if (!div_busy && !div_done) begin
-          div_start = 1'b1;
-          state_d   = StRoot;
         end
       end
       StRoot: begin
-        if (div_done) begin
-          root_start = 1'b1;
-        end
         if (root_done) begin
           rms_d   = (root > RootW'(RmsMax)) ? RmsMax : root[CalRmsW-1:0];
           state_d = StDecide;
         end
       end
       StDecide: begin
+        if (mean_zero_q) begin
+          mean_d = '0;
+        end else if (mean_high) begin
+          mean_d = MeanMax;
+        end else if (mean_low) begin
+          mean_d = MeanMin;
+        end else begin
+          mean_d = mean_wide_q[CalMeanW-1:0];
+        end
         passes_d    = passes_q + PassW'(1);
         pass_flag_d = 1'b1;
         conv_flag_d = rms_q < cal_cfg_i.conv_thr;
@@ -472,6 +508,7 @@ module imf_cal
       prev_valid_q    <= 1'b0;
       mean_q          <= '0;
       mean_negative_q <= 1'b0;
+      mean_zero_q     <= 1'b0;
       result_q        <= CalResNone;
       passes_q        <= '0;
       swap_req_q      <= 1'b0;
@@ -489,8 +526,9 @@ module imf_cal
       div_flag_q   <= div_flag_d;
       conv_flag_q  <= conv_flag_d;
       pass_flag_q  <= pass_flag_d;
-      if (div_start && (state_q == StDrain)) begin
+      if (div_start) begin
         mean_negative_q <= slope_sum[SlopeSumW-1];
+        mean_zero_q     <= slope_count == '0;
       end
       if (state_q == StDecide) begin
         prev_rms_q <= rms_q;
@@ -530,9 +568,11 @@ module imf_cal
   // Keep the fields other units use
   logic unused_cfg;
   assign unused_cfg = ^{cal_cfg_i.beat_nom, mon_cfg_i.min_mag, mon_cfg_i.max_gap, root_busy, pd_i.sel,
+                        square_done, square_rem_nonzero, mean_done,
                         rec_i.frame_start, rec_i.frame_end, rec_i.k, rec_i.adc, rec_i.chirp};
 
-  `IMF_ASSERT(OneDivAtATime, div_start |-> !div_busy)
+  `IMF_ASSERT(DividersIdleAtStart, div_start |-> !square_busy && !mean_busy)
+  `IMF_ASSERT(RootAfterDivide, root_start |-> !square_busy && !mean_busy)
   `IMF_ASSERT(NoBinDuringUpdate, upd_busy |-> !acc_busy || !counted_q)
   `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)

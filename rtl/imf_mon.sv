@@ -27,6 +27,11 @@ module imf_mon
   localparam int unsigned UnwrapStages = 4;
   localparam int unsigned Latency = 1 + CordicLatency + UnwrapStages;
 
+  // Check the latency the calibration engine relies on
+  if (Latency != MonPipeLat) begin : g_latency_check
+    $error("imf_mon latency %0d differs from MonPipeLat", Latency);
+  end
+
   // Word formats
   localparam int unsigned SpacingW = $clog2(SamplePeriod + 1);
   localparam int unsigned RunW = MaxGapW + 1;

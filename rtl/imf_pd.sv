@@ -45,8 +45,18 @@ module imf_pd
   logic        [NumProfiles-1:0]          pend_q;
   logic        [NumProfiles-1:0]          pend_d;
   logic        [NumProfiles-1:0]          swap_req;
+  logic        [NumProfiles-1:0]          bus_swap;
   logic        [NumProfiles-1:0]          swap_apply;
-  logic                                   apply_now;
+  logic                                   chirp_apply;
+  logic        [NumProfiles-1:0]          fresh_q;
+  logic        [NumProfiles-1:0]          fresh_d;
+  logic        [NumProfiles-1:0]          recent_q;
+  logic        [NumProfiles-1:0]          recent_d;
+  logic        [NumProfiles-1:0]          due_q;
+  logic        [NumProfiles-1:0]          due_d;
+  logic        [NumProfiles-1:0]          decided;
+  logic        [NumProfiles-1:0]          ready_q;
+  logic        [NumProfiles-1:0]          ready_d;
   logic        [NumProfiles-1:0]          swap_done_q;
   logic        [NumProfiles-1:0]          bus_touch_q;
   logic        [NumProfiles-1:0]          bus_touch_d;
@@ -411,26 +421,53 @@ module imf_pd
   end
 
   // Collect swap requests and apply them at a chirp start or outside a frame
+  //
+  // A bus swap completes two clocks after this unit takes it, in the PFD cycle after the one
+  // that takes it, and that cycle's record arrives one PFD cycle later still. So a bus request
+  // is decided in the second slot 0 after it is taken: against a chirp start there it waits for
+  // the next chirp, outside a frame it applies. A calibration request counts in the cycle of the
+  // record on the inputs.
   always_comb begin
-    swap_req = '0;
+    bus_swap = '0;
     if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
-      swap_req = bus_req_i.swap_mask;
+      bus_swap = bus_req_i.swap_mask;
     end
+    swap_req = bus_swap;
     if (cal_i.swap_req) begin
       swap_req[cal_i.profile] = 1'b1;
     end
-    apply_now  = (slot0_q && rec_i.in_frame && rec_i.chirp_start) || !rec_i.in_frame;
-    swap_apply = apply_now ? pend_q : '0;
-    sel_d      = sel_q ^ swap_apply;
-    pend_d     = (pend_q & ~swap_apply) | swap_req;
+    decided     = slot0_q ? due_q : '0;
+    chirp_apply = slot0_q && rec_i.in_frame && rec_i.chirp_start;
+    swap_apply  = '0;
+    if (!rec_i.in_frame) begin
+      swap_apply = pend_q & (ready_q | decided);
+    end else if (chirp_apply) begin
+      swap_apply = pend_q & ready_q;
+    end
+    sel_d  = sel_q ^ swap_apply;
+    pend_d = (pend_q & ~swap_apply) | swap_req;
+  end
+
+  // Age bus requests by PFD cycle until their completion cycle's record is in
+  always_comb begin
+    fresh_d  = (fresh_q & ~swap_apply) | bus_swap;
+    recent_d = recent_q & ~swap_apply;
+    due_d    = due_q & ~swap_apply;
+    if (slot2) begin
+      fresh_d  = '0;
+      recent_d = (fresh_q & ~swap_apply) | bus_swap;
+      due_d    = recent_q & ~swap_apply;
+    end
+    ready_d = (ready_q & ~swap_apply) | decided;
+    if (cal_i.swap_req) begin
+      ready_d[cal_i.profile] = 1'b1;
+    end
+    ready_d = ready_d & pend_d;
   end
 
   // Note bus writes and swaps that touch a profile
   always_comb begin
-    bus_touch_d = '0;
-    if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
-      bus_touch_d = bus_req_i.swap_mask;
-    end
+    bus_touch_d = bus_swap;
     if ((bus_req_i.op == PdOpWrite) && (|bus_use)) begin
       bus_touch_d[bus_req_i.profile] = 1'b1;
     end
@@ -440,15 +477,23 @@ module imf_pd
     if (!rst_ni) begin
       sel_q       <= '0;
       pend_q      <= '0;
+      fresh_q     <= '0;
+      recent_q    <= '0;
+      due_q       <= '0;
+      ready_q     <= '0;
       swap_done_q <= '0;
       bus_touch_q <= '0;
       coll_q      <= 1'b0;
     end else begin
       sel_q       <= sel_d;
       pend_q      <= pend_d;
+      fresh_q     <= fresh_d;
+      recent_q    <= recent_d;
+      due_q       <= due_d;
+      ready_q     <= ready_d;
       swap_done_q <= swap_apply;
       bus_touch_q <= bus_touch_d;
-      coll_q      <= |(swap_req & pend_q);
+      coll_q      <= |(swap_req & pend_q & ~swap_apply);
     end
   end
 
@@ -494,6 +539,8 @@ module imf_pd
 
   `IMF_ASSERT(OneSwapPerChirp,
               !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
+  `IMF_ASSERT(ChirpStartSkipsUndecided, chirp_apply |-> !(|(swap_apply & ~ready_q)))
+  `IMF_ASSERT(ReadyOnlyWhenPending, !(|(ready_q & ~pend_q)))
   `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
   `IMF_ASSERT(NoSwapInsideWindow, |swap_apply && slot0_q |-> !win0)
   `IMF_ASSERT(CorrFitsTable, d_win_q |-> corr_wide[DiffW-1] == corr_wide[PdW-1])

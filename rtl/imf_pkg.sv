@@ -67,6 +67,7 @@ package imf_pkg;
   localparam int unsigned CalChirpW = 8;
   localparam int unsigned CalMuW = 4;
   localparam int unsigned SamplePeriod = 12;
+  localparam int unsigned MonPipeLat = 27;
 
   // Ramp-relative cycle index carried by the event record
   localparam int unsigned KW = 18;
