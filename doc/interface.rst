@@ -291,7 +291,8 @@ calibration engine) sets ``pend[p]``. A pending swap is applied, toggling
 
 * inside a lead frame, at the first cycle of the next chirp (its first idle
   cycle); a request made in that same cycle waits for the following chirp,
-* outside a lead frame, within 4 clocks of the request.
+* outside a lead frame, at most 4 clocks after the bus write or the engine's
+  request completes, so a ``PD_STATUS`` read that starts after that shows it.
 
 While ``pend[p]`` is set, a bus write to p's shadow bank ends with PSLVERR. A
 second request for p while ``pend[p]`` is set merges with the first and sets
@@ -402,12 +403,18 @@ Binning
 ~~~~~~~
 
 A sample with k_m >= 0 has table position x = k_m x ``pd_step`` (8.24).
-Samples with x >= 255 x 2^24 are dropped. With i = x[31:24] and
+Samples with x >= 255 x 2^24 are dropped. With i = x[31:24], f = x[23:14] and
 
-  w = floor(e x ``pd_step`` / 2^22)
+  w = floor(e x ``pd_step`` / 2^21)
 
-the engine adds w to accumulator G[i] and to G[i+1]. Every G starts each pass
-at zero. Accepted samples with ``adc`` set also add e^2 to a square sum and
+the engine adds floor(w x (2^10 - f) / 2^10) to accumulator G[i] and
+floor(w x f / 2^10) to G[i+1]. Each sample is thus spread over its two nodes
+with the weights of the linear interpolation that predistortion applies, so
+every node collects the same total weight whatever the sample phase. With
+equal weights a node would sum 12, 13 or 14 samples of the recipe, and that
+pattern would leave a ripple at the node rate. Summed over a chirp, a node
+collects about 2e, so the gain of a pass is 2 x mu x K. Every G starts each
+pass at zero. Accepted samples with ``adc`` set also add e^2 to a square sum and
 one to a count, and every accepted sample with k_m >= 0 adds e_s to a slope
 sum and one to a slope count.
 
@@ -643,7 +650,8 @@ the value given, others to zero.
    * - 0x058
      - CAL_STATUS
      - RO
-     - 0 busy; 1 previous valid; 2 stopped after divergence;
+     - 0 busy (enabled and not stopped); 1 previous valid; 2 stopped after
+       divergence;
        5:4 last result (0 none, 1 updated, 2 discarded, 3 diverged)
    * - 0x05C
      - CAL_RMS
