@@ -33,6 +33,8 @@ module imf_evt
   logic     [PcodeW-1:0] tx_phase_q;
   logic     [CountW-1:0] frame_ctr_q;
   logic     [CountW-1:0] chirp_ctr_q;
+  logic     [CountW-1:0] frame_inc_q;
+  logic     [CountW-1:0] chirp_inc_q;
 
   // Delay the lead record by LeadD PFD cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,6 +72,19 @@ module imf_evt
     end
   end
 
+  // Increment the counters ahead of the strobe
+  // The counters change only at PFD edges, so each increment is ready one
+  // clock later and the late strobe only selects it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_inc_q <= 1;
+      chirp_inc_q <= 1;
+    end else begin
+      frame_inc_q <= frame_ctr_q + 1;
+      chirp_inc_q <= chirp_ctr_q + 1;
+    end
+  end
+
   // Count frames and chirps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,10 +92,10 @@ module imf_evt
       chirp_ctr_q <= '0;
     end else if (pfd_stb_i && due.chirp_start) begin
       if (due.frame_start) begin
-        frame_ctr_q <= frame_ctr_q + 1;
+        frame_ctr_q <= frame_inc_q;
         chirp_ctr_q <= 1;
       end else begin
-        chirp_ctr_q <= chirp_ctr_q + 1;
+        chirp_ctr_q <= chirp_inc_q;
       end
     end
   end
@@ -105,6 +120,8 @@ module imf_evt
     end
   end
 
+  `IMF_ASSERT_STB(FrameIncReady_A, frame_inc_q == frame_ctr_q + 1)
+  `IMF_ASSERT_STB(ChirpIncReady_A, chirp_inc_q == chirp_ctr_q + 1)
   `IMF_ASSERT_STB(HoldNotOverwritten_A, due.chirp_start |-> !pending_start)
   `IMF_ASSERT(OutputsMatchRecord_A,
               chirp_start_o == out_rec_o.chirp_start && adc_valid_o == out_rec_o.adc)

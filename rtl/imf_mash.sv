@@ -54,9 +54,12 @@ module imf_mash
   // Accumulator stages
   logic        [     StartW-1:0]           in_d;
   logic        [     StartW-1:0]           in_q;
-  logic        [        FracW:0]           add1;
-  logic        [        FracW:0]           add2;
-  logic        [        FracW:0]           add3;
+  logic        [        FracW:0]           add1_d;
+  logic        [        FracW:0]           add1_q;
+  logic        [        FracW:0]           add2_d;
+  logic        [        FracW:0]           add2_q;
+  logic        [        FracW:0]           add3_d;
+  logic        [        FracW:0]           add3_q;
   logic        [      FracW-1:0]           acc1_d;
   logic        [      FracW-1:0]           acc1_q;
   logic        [      FracW-1:0]           acc2_d;
@@ -126,10 +129,13 @@ module imf_mash
   end
 
   // Add one stage per PFD cycle
+  // Register each sum every clock and let the strobe only load it. The
+  // operands change only at PFD edges, so the sums are ready one clock later,
+  // and the late strobe reaches nothing but the enable of each stage.
   always_comb begin
-    add1       = {1'b0, acc1_q} + {1'b0, in_q[FracW-1:0]};
-    add2       = {1'b0, acc2_q} + {1'b0, acc1_q} + (FracW + 1)'(dither_q[DitherDepth-1]);
-    add3       = {1'b0, acc3_q} + {1'b0, acc2_q};
+    add1_d     = {1'b0, acc1_q} + {1'b0, in_q[FracW-1:0]};
+    add2_d     = {1'b0, acc2_q} + {1'b0, acc1_q} + (FracW + 1)'(dither_q[DitherDepth-1]);
+    add3_d     = {1'b0, acc3_q} + {1'b0, acc2_q};
     acc1_d     = acc1_q;
     acc2_d     = acc2_q;
     acc3_d     = acc3_q;
@@ -138,12 +144,12 @@ module imf_mash
     carry3_d   = carry3_q;
     int_part_d = int_part_q;
     if (pfd_stb_i) begin
-      acc1_d     = add1[FracW-1:0];
-      acc2_d     = add2[FracW-1:0];
-      acc3_d     = add3[FracW-1:0];
-      carry1_d   = {carry1_q[CarryDepth-2:0], add1[FracW]};
-      carry2_d   = {carry2_q[CarryDepth-2:0], add2[FracW]};
-      carry3_d   = {carry3_q[CarryDepth-2:0], add3[FracW]};
+      acc1_d     = add1_q[FracW-1:0];
+      acc2_d     = add2_q[FracW-1:0];
+      acc3_d     = add3_q[FracW-1:0];
+      carry1_d   = {carry1_q[CarryDepth-2:0], add1_q[FracW]};
+      carry2_d   = {carry2_q[CarryDepth-2:0], add2_q[FracW]};
+      carry3_d   = {carry3_q[CarryDepth-2:0], add3_q[FracW]};
       int_part_d = {int_part_q[CarryDepth-2:0], in_q[StartW-1:FracW]};
     end
   end
@@ -180,6 +186,9 @@ module imf_mash
       dither_q    <= '0;
       limits_q    <= {LimitDepth{LimitsReset}};
       in_q        <= InReset;
+      add1_q      <= '0;
+      add2_q      <= '0;
+      add3_q      <= '0;
       acc1_q      <= '0;
       acc2_q      <= '0;
       acc3_q      <= '0;
@@ -199,6 +208,9 @@ module imf_mash
       dither_q    <= dither_d;
       limits_q    <= limits_d;
       in_q        <= in_d;
+      add1_q      <= add1_d;
+      add2_q      <= add2_d;
+      add3_q      <= add3_d;
       acc1_q      <= acc1_d;
       acc2_q      <= acc2_d;
       acc3_q      <= acc3_d;
@@ -217,8 +229,9 @@ module imf_mash
   assign div_mod_o    = div_mod_q;
   assign flag_range_o = flag_q;
 
-  // Check the strobe spacing the free-running combine and clamp rely on
+  // Check the strobe spacing the free-running sums, combine and clamp rely on
   `IMF_ASSERT(StbSpacingA, pfd_stb_i |=> !pfd_stb_i ##1 !pfd_stb_i)
+  `IMF_ASSERT_STB(SumsReadyA, {add1_q, add2_q, add3_q} == {add1_d, add2_d, add3_d})
   `IMF_ASSERT(SeedNonzeroA, seed_load_i |-> cfg_i.seed != '0)
   `IMF_ASSERT(LfsrNonzeroA, lfsr_q != '0)
   `IMF_ASSERT_KNOWN(CarryKnownA, {carry1_q, carry2_q, carry3_q})

@@ -18,6 +18,8 @@ module imf_ramp
   `include "imf_assert.svh"
 
   localparam int unsigned SumW = FcwW + 2;
+  localparam int unsigned DiffLoW = 20;
+  localparam int unsigned DiffHiW = SumW - DiffLoW;
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -34,10 +36,13 @@ module imf_ramp
 
   // Slot 0 results
   sum_t                       s1_sum_q;
-  sum_t                       s1_diff_q;
+  logic        [   DiffLoW:0] s1_diff_lo_q;
+  logic        [ DiffHiW-1:0] s1_diff_hi_q;
+  logic        [ DiffHiW-1:0] s1_diff_hib_q;
   imf_fcw_t                   s1_word_q;
 
   // Slot 1 results
+  sum_t                       s1_diff;
   sum_t                       tail;
   imf_fcw_t                   s2_ramp_q;
   logic                       s2_sat_q;
@@ -94,21 +99,33 @@ module imf_ramp
   // Add the slope, measure the return distance
   // The stages recompute every clock. Their inputs change only at PFD edges,
   // so each stage holds the value of this PFD cycle when the next one takes it.
+  // The distance is too long for one clock as a single subtract. Its lower
+  // half keeps the borrow and its upper half comes with and without it, so
+  // the next clock only selects.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_sum_q  <= '0;
-      s1_diff_q <= '0;
-      s1_word_q <= '0;
+      s1_sum_q      <= '0;
+      s1_diff_lo_q  <= '0;
+      s1_diff_hi_q  <= '0;
+      s1_diff_hib_q <= '0;
+      s1_word_q     <= '0;
     end else begin
-      s1_sum_q  <= sum_t'({2'b00, fcw_q}) + sum_t'(slope_q);
-      s1_diff_q <= sum_t'({2'b00, next_start_q}) - sum_t'({2'b00, fcw_q});
-      s1_word_q <= fcw_q;
+      s1_sum_q      <= sum_t'({2'b00, fcw_q}) + sum_t'(slope_q);
+      s1_diff_lo_q  <= {1'b0, next_start_q[DiffLoW-1:0]} - {1'b0, fcw_q[DiffLoW-1:0]};
+      s1_diff_hi_q  <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) - DiffHiW'(fcw_q[FcwW-1:DiffLoW]);
+      s1_diff_hib_q <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) + ~DiffHiW'(fcw_q[FcwW-1:DiffLoW]);
+      s1_word_q     <= fcw_q;
     end
   end
 
+  // Join the halves of the distance
+  assign s1_diff = {
+    s1_diff_lo_q[DiffLoW] ? s1_diff_hib_q : s1_diff_hi_q, s1_diff_lo_q[DiffLoW-1:0]
+  };
+
   // Compare the distance with the return step
   // Adding the inverted step tests distance <= step as distance - step - 1 < 0.
-  assign tail = s1_diff_q + (s1_diff_q[SumW-1] ? sum_t'(ret_step_q) : ~sum_t'(ret_step_q));
+  assign tail = s1_diff + (s1_diff[SumW-1] ? sum_t'(ret_step_q) : ~sum_t'(ret_step_q));
 
   // Saturate the ramp sum and step toward the target
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,8 +147,8 @@ module imf_ramp
         s2_ramp_q <= s1_sum_q[FcwW-1:0];
         s2_sat_q  <= 1'b0;
       end
-      s2_done_q <= s1_diff_q[SumW-1] ? !tail[SumW-1] : tail[SumW-1];
-      s2_rise_q <= !s1_diff_q[SumW-1];
+      s2_done_q <= s1_diff[SumW-1] ? !tail[SumW-1] : tail[SumW-1];
+      s2_rise_q <= !s1_diff[SumW-1];
       s2_up_q   <= s1_word_q + FcwW'(ret_step_q);
       s2_down_q <= s1_word_q - FcwW'(ret_step_q);
     end
