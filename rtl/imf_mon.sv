@@ -350,13 +350,29 @@ module imf_mon
   assign advance_ref = gap_n_q * gap_beat_q;
 `endif
 
+`ifndef SYNTHESIS
+  // Count clocks since reset so that no look-back reaches across it
+  int unsigned settle_count_q;
+  logic settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count_q <= 0;
+    end else if (settle_count_q < Latency) begin
+      settle_count_q <= settle_count_q + 1;
+    end
+  end
+
+  assign settled = settle_count_q >= Latency;
+`endif
+
   // The end-to-end checks look back Latency clocks, which Verilator flags as costly.
   /* verilator lint_off TICKCOUNT */
   `IMF_ASSERT(TagsFollowSample, valid_o |-> $past(take, Latency) && out_o.profile == $past
                                 (rec_i.profile, Latency) && out_o.k == $past(rec_i.k, Latency)
                                 && out_o.adc == $past(rec_i.adc, Latency) && out_o.chirp == $past
                                 (rec_i.chirp, Latency))
-  `IMF_ASSERT(SampleReachesOutput, $past(take, Latency) |-> valid_o)
+  `IMF_ASSERT(SampleReachesOutput, settled && $past(take, Latency) |-> valid_o)
   /* verilator lint_on TICKCOUNT */
   `IMF_ASSERT(CordicSpacing, arrive_valid_q |=> !arrive_valid_q [* SamplePeriod - 1])
   `IMF_ASSERT(OutputSpacing, valid_o |=> !valid_o [* SamplePeriod - 1])
