@@ -1,0 +1,1101 @@
+// Calibration tests
+
+task automatic cal_test_dispatch(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "cal_linearity": cal_test_linearity();
+    "cal_bringup": cal_test_bringup();
+    "cal_apb_swap_update": cal_test_apb_swap_update();
+    "cal_diverge": cal_test_diverge();
+    "cal_freeze": cal_test_freeze();
+    "cal_los": cal_test_los();
+    "cal_disable_mid": cal_test_abort(0);
+    "cal_commit_mid": cal_test_abort(1);
+    "cal_reset_mid": cal_test_reset_mid();
+    "cal_retarget": cal_test_retarget();
+    "cal_advance": cal_test_advance();
+    "cal_zero_ref": cal_test_zero_ref();
+    "cal_beat_nom_mismatch": cal_test_beat_nom_mismatch();
+    "cal_freeze_worse": cal_test_freeze_worse();
+    default: found = 1'b0;
+  endcase
+endtask
+
+localparam real CalRefHz = 160.0e6;
+localparam int unsigned CalRmsLimitHz = 100_000;
+localparam int unsigned CalUncorrectedHz = 2_000_000;
+localparam real CalTableLsbRfHz = 4.0 * CalRefHz / 4194304.0;
+
+// Per-chirp error of the plant against the ideal ramp
+real cal_chirp_rms[$];
+real cal_chirp_mean[$];
+bit cal_measure_on = 1'b0;
+int unsigned cal_ramp_len = 6400;
+longint cal_chirp_len = 7360;
+longint cal_start_word;
+longint cal_slope_word;
+int cal_dump_fd = 0;
+
+// Ramp error of one chosen chirp, by ramp cycle
+int cal_capture_chirp = -1;
+real cal_capture[int];
+
+// Output-timeline position, counted from the chirp_start_o pulses
+int cal_out_chirp = -1;
+longint cal_out_pos = 0;
+
+// Calibration control word
+function automatic logic [31:0] cal_ctrl_word(bit en, bit freeze, int unsigned chirps,
+                                              int unsigned mu);
+  return {8'd0, 8'(chirps), 4'd0, 4'(mu), 1'b0, 3'd0, 2'b00, freeze, en};
+endfunction
+
+// Table word address
+function automatic logic [ApbAddrW-1:0] cal_pd_addr(int unsigned bank, int unsigned p,
+                                                    int unsigned i);
+  return WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + i));
+endfunction
+
+// Measure the RF error over the ADC window of every chirp
+task automatic cal_measure();
+  real sum;
+  real sum_sq;
+  longint count;
+  longint k;
+  bit in_ramp;
+  in_ramp = 1'b0;
+  k = 0;
+  sum = 0.0;
+  sum_sq = 0.0;
+  count = 0;
+  forever begin
+    @(negedge clk);
+    if (!rst_n || !cal_measure_on) begin
+      in_ramp = 1'b0;
+      continue;
+    end
+    if (stb_phase != 1) continue;
+
+    // Index the ramp by the TX enable of the output timeline
+    if (tx_en != 0) begin
+      if (!in_ramp) k = 0;
+      else k++;
+      in_ramp = 1'b1;
+    end else if (in_ramp) begin
+      in_ramp = 1'b0;
+      if (count > 0) begin
+        cal_chirp_mean.push_back(sum / count);
+        cal_chirp_rms.push_back($sqrt(sum_sq / count));
+      end
+      sum = 0.0;
+      sum_sq = 0.0;
+      count = 0;
+    end
+
+    // Keep the whole ramp of the chosen chirp
+    if (tx_en != 0 && int'(cal_chirp_rms.size()) == cal_capture_chirp)
+      cal_capture[int'(k)] = f_rf - 4.0 * CalRefHz *
+          (real'(cal_start_word) + real'(k) * real'(cal_slope_word)) / 4294967296.0;
+
+    // Compare with the ideal FCW of the same output cycle
+    if (adc_valid) begin
+      real ideal;
+      real err;
+      ideal = 4.0 * CalRefHz * (real'(cal_start_word) + real'(k) * real'(cal_slope_word)) / 4294967296.0;
+      err = f_rf - ideal;
+      sum += err;
+      sum_sq += err * err;
+      count++;
+      if (cal_dump_fd != 0) $fdisplay(cal_dump_fd, "%0d %0d %.1f", cal_chirp_rms.size(), k, err);
+    end
+  end
+endtask
+
+// Count output chirps and the cycle inside each
+task automatic cal_track_output();
+  forever begin
+    @(negedge clk);
+    if (!rst_n) begin
+      cal_out_chirp = -1;
+      continue;
+    end
+    if (stb_phase != 1) continue;
+    if (chirp_start) begin
+      cal_out_chirp++;
+      cal_out_pos = 0;
+    end else begin
+      cal_out_pos++;
+    end
+  end
+endtask
+
+// Start the error measurement and the output position counter once
+bit cal_tracking = 1'b0;
+task automatic cal_start_tracking();
+  if (cal_tracking) return;
+  cal_tracking = 1'b1;
+  fork
+    cal_measure();
+    cal_track_output();
+  join_none
+endtask
+
+// Take the bank selection from the design, since the model leaves out the engine's swaps
+function automatic void cal_sync_model(logic [31:0] status);
+  if (model.cal_touched) begin
+    model.pd_sel  = status[7:0];
+    model.pd_pend = status[15:8];
+  end
+endfunction
+
+// Fill both banks of a profile while no frame runs, swapping between them
+task automatic cal_load_banks(int unsigned p, int value);
+  logic [31:0] status;
+  int unsigned shadow;
+  int unsigned polls;
+  for (int pass = 0; pass < 2; pass++) begin
+    apb_read(RegPdStatus, status);
+
+    cal_sync_model(status);
+    shadow = status[p] ? 0 : 1;
+    for (int i = 0; i < PdEntries; i++) apb_write(cal_pd_addr(shadow, p, i), 32'(value));
+    apb_write(RegPdSwap, 32'(1) << p);
+    polls = 0;
+    do begin
+      apb_read(RegPdStatus, status);
+      polls++;
+    end while (status[8+p] && polls < 8);
+    if (status[8+p]) tb_error($sformatf("swap of profile %0d still pending outside a frame", p));
+    if (status[p] != shadow[0]) tb_error($sformatf("swap of profile %0d did not toggle sel", p));
+  end
+endtask
+
+// Read the active bank of a profile
+task automatic cal_read_active(int unsigned p, output int table_out[PdEntries]);
+  logic [31:0] status;
+  logic [31:0] value;
+  apb_read(RegPdStatus, status);
+  for (int i = 0; i < PdEntries; i++) begin
+    apb_read(cal_pd_addr(status[p], p, i), value);
+    table_out[i] = int'($signed(value[PdW-1:0]));
+  end
+endtask
+
+// Recipe or short profile with predistortion on
+task automatic cal_program(bit recipe, int unsigned loops, int unsigned advance);
+  tb_profile_t prof;
+  cal_start_tracking();
+  prof = recipe_profile();
+  if (!recipe) begin
+    prof.idle = 16'd200;
+    prof.ramp = 16'd512;
+    prof.ret = 16'd32;
+    prof.adc_start = 16'd64;
+    prof.adc_len = 16'd416;
+    prof.pd_step = pd_step_for(prof.ramp);
+  end
+  prof.pd_en = 1'b1;
+  prof.ret_step = ret_step_for(prof);
+  cal_ramp_len = prof.ramp;
+  cal_chirp_len = longint'(prof.idle) + prof.ramp + prof.ret;
+  cal_start_word = longint'(prof.start) <<< 8;
+  cal_slope_word = longint'($signed(prof.slope));
+  write_profile(0, prof);
+  write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+  write_pcode(0, '0);
+  write_frame(0, 0, loops, 1);
+  apb_write(RegCalAdvance, 32'(advance));
+  commit();
+endtask
+
+// Monitor and calibration settings from the beat model
+task automatic cal_configure(int scale, longint beat_nom, int unsigned chirps, int unsigned mu);
+  apb_write(RegMonLatency, 32'(u_beat.mon_latency()));
+  apb_write(RegMonCfg, {8'd0, 8'd8, 16'd512});
+  apb_write(RegCalScale, 32'(scale));
+  apb_write(RegCalBeatNom, 32'(beat_nom));
+  apb_write(RegCalConvThr, 32'(longint'(CalRmsLimitHz) * 4194304 / 640_000_000));
+  apb_write(RegCalMinSamples, 32'd64);
+  $display("  MON_LATENCY %0d, CAL_SCALE %0d, CAL_BEAT_NOM %0d", u_beat.mon_latency(), scale,
+           beat_nom);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b0, chirps, mu));
+endtask
+
+// Report the calibration status
+task automatic cal_status_report(string where, output logic [31:0] status, output int passes);
+  logic [31:0] rms;
+  logic [31:0] mean;
+  logic [31:0] count;
+  apb_read(RegCalStatus, status);
+  apb_read(RegCalRms, rms);
+  apb_read(RegCalMean, mean);
+  apb_read(RegCalPasses, count);
+  passes = int'(count[15:0]);
+  $display("  %s: passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB, status 0x%0h", where,
+           passes, rms[17:0], real'(rms[17:0]) * 0.152587890625, real'($signed(mean)) / 256.0,
+           status[5:0]);
+endtask
+
+// Start the frame and the beat
+task automatic cal_start_frame();
+  check_mod_en = 1'b0;
+  beat_enable = 1'b1;
+  cal_measure_on = 1'b1;
+  arm(1'b0);
+  sync_edge(0);
+endtask
+
+// Wait for n chirp starts of the output timeline
+task automatic cal_wait_chirps(int unsigned n, longint unsigned max_pfd);
+  longint unsigned limit;
+  int unsigned seen;
+  limit = pfd_count + max_pfd;
+  seen  = 0;
+  while (seen < n && pfd_count < limit) begin
+    @(negedge clk);
+    if (stb_phase == 1 && chirp_start) seen++;
+  end
+  if (seen < n) tb_error($sformatf("only %0d of %0d chirps started", seen, n));
+endtask
+
+// Linearity on the plant: recipe, 32 chirps
+task automatic cal_test_linearity();
+  logic [31:0] status;
+  logic [31:0] pd_status;
+  logic [31:0] prev_pd;
+  logic [31:0] prev_cal;
+  logic [31:0] rms;
+  logic [31:0] mean;
+  logic [31:0] count;
+  int passes;
+  int last_chirp;
+  int swap_chirps[$];
+  string dump_name;
+  set_watchdog(64'd3_000_000);
+  if ($value$plusargs("CAL_DUMP=%s", dump_name)) cal_dump_fd = $fopen(dump_name, "w");
+  cal_program(1'b1, 36, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 8, 4);
+  cal_start_frame();
+
+  // Poll the engine and the banks, and log each change against the lead timeline
+  apb_read(RegPdStatus, prev_pd);
+  apb_read(RegCalStatus, prev_cal);
+  last_chirp = -1;
+  while (cal_out_chirp < 36 && model.out_busy(
+      current_cycle
+  )) begin
+    apb_read(RegCalStatus, status);
+    apb_read(RegPdStatus, pd_status);
+    if (status[0] != prev_cal[0])
+      $display(
+          "  engine %s at lead chirp %0d cycle %0d",
+          status[0] ? "busy" : "idle",
+          cal_lead_chirp(),
+          cal_lead_pos()
+      );
+    if (pd_status[8] && !prev_pd[8])
+      $display("  swap requested at lead chirp %0d cycle %0d", cal_lead_chirp(), cal_lead_pos());
+    if (pd_status[0] != prev_pd[0]) begin
+      $display("  swap applied at lead chirp %0d cycle %0d", cal_lead_chirp(), cal_lead_pos());
+      swap_chirps.push_back(cal_lead_chirp());
+    end
+    prev_cal = status;
+    prev_pd  = pd_status;
+
+    // Report each chirp once it has been measured
+    if (cal_chirp_rms.size() > 0 && int'(cal_chirp_rms.size()) - 1 != last_chirp) begin
+      last_chirp = cal_chirp_rms.size() - 1;
+      apb_read(RegCalRms, rms);
+      apb_read(RegCalMean, mean);
+      apb_read(RegCalPasses, count);
+      $display(
+          "  chirp %0d: rms %.1f kHz, mean %.1f kHz, passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB",
+          last_chirp, cal_chirp_rms[$] / 1e3, cal_chirp_mean[$] / 1e3, count[15:0], rms[17:0],
+          real'(rms[17:0]) * CalTableLsbRfHz / 1e3, real'($signed(mean)) / 256.0);
+    end
+  end
+  wait_frames_done(20_000);
+  cal_measure_on = 1'b0;
+  if (cal_dump_fd != 0) $fclose(cal_dump_fd);
+  cal_status_report("end", status, passes);
+
+  // Check the targets
+  $display("  swaps applied at lead chirps %p", swap_chirps);
+  if (cal_chirp_rms.size() < 32) begin
+    tb_error($sformatf("only %0d chirps measured", cal_chirp_rms.size()));
+  end else begin
+    $display(
+        "LINEARITY uncorrected rms %.1f kHz, chirp 31 rms %.1f kHz, %0d updates applied before chirp 31",
+        cal_chirp_rms[0] / 1e3, cal_chirp_rms[31] / 1e3, cal_count_below(swap_chirps, 32));
+    if (cal_chirp_rms[0] <= CalUncorrectedHz) tb_error("uncorrected error not above 2 MHz");
+    if (cal_chirp_rms[31] >= CalRmsLimitHz) tb_error("rms error not below 100 kHz after 32 chirps");
+  end
+  beat_enable = 1'b0;
+endtask
+
+// Lead-timeline chirp and cycle of the current output cycle
+function automatic int cal_lead_chirp();
+  return (cal_out_pos + LeadD >= cal_chirp_len) ? cal_out_chirp + 1 : cal_out_chirp;
+endfunction
+
+function automatic longint cal_lead_pos();
+  return (cal_out_pos + LeadD >= cal_chirp_len) ? cal_out_pos + LeadD - cal_chirp_len :
+      cal_out_pos + LeadD;
+endfunction
+
+// Count the entries of a list below a bound
+function automatic int cal_count_below(int values[$], int bound);
+  int n;
+  n = 0;
+  foreach (values[i]) if (values[i] < bound) n++;
+  return n;
+endfunction
+
+// Bring-up: load both banks while disarmed, swaps apply at once
+task automatic cal_test_bringup();
+  logic [31:0] status;
+  int values[PdEntries];
+  cal_program(1'b0, 1, 0);
+  for (int p = 0; p < NumProfiles; p++) cal_load_banks(p, 100 + p);
+  for (int p = 0; p < NumProfiles; p += 3) begin
+    cal_read_active(p, values);
+    foreach (values[i])
+    if (values[i] != 100 + p) begin
+      tb_error($sformatf("profile %0d entry %0d reads %0d", p, i, values[i]));
+      break;
+    end
+  end
+  apb_read(RegPdStatus, status);
+  if (status[15:8] != 0) tb_error("a swap is still pending after bring-up");
+endtask
+
+// Calibration control word with a profile
+function automatic logic [31:0] cal_ctrl_profile(bit en, bit freeze, int unsigned p,
+                                                 int unsigned chirps, int unsigned mu);
+  return {8'd0, 8'(chirps), 4'd0, 4'(mu), 1'b0, 3'(p), 2'b00, freeze, en};
+endfunction
+
+// Read one bank of a profile
+task automatic cal_read_bank(int unsigned p, int unsigned bank, output int table_out[PdEntries]);
+  logic [31:0] value;
+  for (int i = 0; i < PdEntries; i++) begin
+    apb_read(cal_pd_addr(bank, p, i), value);
+    table_out[i] = int'($signed(value[PdW-1:0]));
+  end
+endtask
+
+// Count the entries in which two tables differ
+function automatic int cal_table_diffs(int a[PdEntries], int b[PdEntries]);
+  int n;
+  n = 0;
+  for (int i = 0; i < PdEntries; i++) if (a[i] != b[i]) n++;
+  return n;
+endfunction
+
+// Wait until CAL_PASSES reaches a count, checked at each output chirp start
+task automatic cal_wait_passes(int target, int max_chirps, output logic [31:0] status,
+                               output int passes);
+  logic [31:0] count;
+  for (int c = 0; c < max_chirps; c++) begin
+    apb_read(RegCalPasses, count);
+    if (int'(count[15:0]) >= target) break;
+    cal_wait_chirps(1, 40_000);
+  end
+  cal_status_report($sformatf("waited for pass %0d", target), status, passes);
+  if (passes < target) tb_error($sformatf("only %0d of %0d passes ended", passes, target));
+endtask
+
+// Wait until the active bank of a profile differs from a given one
+task automatic cal_wait_sel(int unsigned p, bit sel_before);
+  logic [31:0] value;
+  int polls;
+  polls = 0;
+  do begin
+    apb_read(RegPdStatus, value);
+    polls++;
+  end while (value[p] == sel_before && polls < 2000);
+  if (value[p] == sel_before) tb_error($sformatf("profile %0d did not swap", p));
+endtask
+
+// Wait for an output cycle of the current chirp, or of the next one if it has passed
+task automatic cal_wait_out_pos(longint pos);
+  int chirp;
+  chirp = (cal_out_pos < pos) ? cal_out_chirp : cal_out_chirp + 1;
+  while (!(cal_out_chirp == chirp && cal_out_pos >= pos)) @(negedge clk);
+endtask
+
+// Least-squares slope of the captured ramp error over the ADC window, in Hz per cycle
+function automatic real cal_capture_slope(int first, int last);
+  real sx;
+  real sy;
+  real sxx;
+  real sxy;
+  real n;
+  sx  = 0.0;
+  sy  = 0.0;
+  sxx = 0.0;
+  sxy = 0.0;
+  n   = 0.0;
+  for (int k = first; k < last; k++) begin
+    if (!cal_capture.exists(k)) continue;
+    sx += real'(k);
+    sy += cal_capture[k];
+    sxx += real'(k) * real'(k);
+    sxy += real'(k) * cal_capture[k];
+    n += 1.0;
+  end
+  if (n < 2.0) return 0.0;
+  return (n * sxy - sx * sy) / (n * sxx - sx * sx);
+endfunction
+
+// A bus swap of the calibrated profile is refused, also during an update
+task automatic cal_test_apb_swap_update();
+  logic [31:0] status;
+  logic [31:0] pd_status;
+  logic [31:0] prev_pd;
+  logic [31:0] count;
+  logic [31:0] flags;
+  bit err;
+  int passes;
+  int requests;
+  int since_ramp_end;
+  int engine_swaps;
+  int covered;
+  int applied;
+  set_watchdog(64'd1_500_000);
+  cal_program(1'b0, 14, 24);
+  cal_load_banks(0, 0);
+  clear_flags();
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 2);
+  cal_start_frame();
+
+  // Request swaps from each ramp end until the engine's own request shows
+  requests = 0;
+  since_ramp_end = 0;
+  engine_swaps = 0;
+  covered = 0;
+  applied = 0;
+  apb_read(RegPdStatus, prev_pd);
+  while (cal_out_chirp < 24 && model.out_busy(
+      current_cycle
+  )) begin
+    apb_read(RegPdStatus, pd_status);
+    if (pd_status[8] && !prev_pd[8]) begin
+      engine_swaps++;
+      $display(
+          "  engine swap request %0d at lead chirp %0d cycle %0d, %0d bus requests since the ramp end",
+          engine_swaps, cal_lead_chirp(), cal_lead_pos(), since_ramp_end);
+      if (since_ramp_end > 0) covered++;
+    end
+    if (pd_status[0] != prev_pd[0]) applied++;
+    prev_pd = pd_status;
+    if (cal_out_pos >= 200 && cal_out_pos < 712) since_ramp_end = 0;
+    if ((cal_out_pos >= 712 || cal_out_pos < 200) && !pd_status[8]) begin
+      apb_write_err(RegPdSwap, 32'h1, 4'hF, err);
+      requests++;
+      since_ramp_end++;
+      if (!err) tb_error("bus swap of the calibrated profile accepted");
+      apb_write_err(cal_pd_addr(!pd_status[0], 0, 17), 32'h123, 4'hF, err);
+      if (!err) tb_error("bus write to the calibrated profile's shadow bank accepted");
+    end
+  end
+  apb_read(RegCalPasses, count);
+  $display("  %0d bus swap requests, %0d engine requests, %0d swaps applied, %0d passes", requests,
+           engine_swaps, applied, count[15:0]);
+  if (engine_swaps < 3) tb_error("fewer than 3 engine updates seen");
+  if (covered != engine_swaps) tb_error("a pass had no bus request during its end-of-pass work");
+  if (applied != engine_swaps) tb_error("swaps applied differ from the engine's requests");
+  apb_read(RegFlags, flags);
+  if (flags[FlagSwapColl]) tb_error("collision flag set by a refused swap");
+  cal_status_report("end", status, passes);
+  disarm();
+  wait_frames_done(200_000);
+  beat_enable = 1'b0;
+endtask
+
+// Wrong-sign scale drives divergence and the rollback
+task automatic cal_test_diverge();
+  logic [31:0] status;
+  logic [31:0] flags;
+  logic [31:0] pd_status;
+  logic [31:0] prev_pd;
+  int history[$][PdEntries];
+  int values[PdEntries];
+  int passes;
+  int updates;
+  bit stopped;
+  bit rolled_back;
+  set_watchdog(64'd2_000_000);
+  cal_program(1'b0, 40, 24);
+  cal_load_banks(0, 0);
+  cal_read_active(0, values);
+  history.push_back(values);
+  cal_configure(-u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 2);
+  cal_start_frame();
+
+  // Keep the active table after each update, until the engine stops
+  apb_read(RegPdStatus, prev_pd);
+  stopped = 1'b0;
+  rolled_back = 1'b0;
+  updates = 0;
+  while (!rolled_back && model.out_busy(
+      current_cycle
+  )) begin
+    apb_read(RegPdStatus, pd_status);
+    apb_read(RegCalStatus, status);
+    if (status[2] && !stopped) begin
+      stopped = 1'b1;
+      cal_status_report("stopped", status, passes);
+    end
+    if (pd_status[0] != prev_pd[0]) begin
+      if (stopped) begin
+        rolled_back = 1'b1;
+        $display("  rollback swap applied at lead chirp %0d", cal_lead_chirp());
+      end else begin
+        updates++;
+        cal_read_bank(0, pd_status[0], values);
+        history.push_back(values);
+        cal_status_report($sformatf("update %0d active", updates), status, passes);
+      end
+    end
+    prev_pd = pd_status;
+  end
+  if (!stopped) tb_error("engine did not stop after divergence");
+  apb_read(RegFlags, flags);
+  if (!flags[FlagCalDiv]) tb_error("diverged flag not set");
+  if (status[5:4] != CalResDiverged) tb_error("last result is not diverged");
+  disarm();
+  wait_frames_done(400_000);
+
+  // Check that the table active before the last update is active again
+  cal_read_active(0, values);
+  if (updates == 0) begin
+    tb_error("no update before the divergence");
+  end else begin
+    int diffs;
+    diffs = cal_table_diffs(values, history[updates-1]);
+    $display(
+        "  %0d updates before divergence, active table differs from the one before the last update in %0d entries",
+        updates, diffs);
+    if (diffs != 0) tb_error("rolled-back table is not the table active before the last update");
+  end
+  beat_enable = 1'b0;
+endtask
+
+// Freeze measures and reports, writes nothing and clears previous-valid
+task automatic cal_test_freeze();
+  logic [31:0] status;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  int passes;
+  int first_passes;
+  set_watchdog(64'd1_500_000);
+  cal_program(1'b0, 14, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 4);
+  cal_start_frame();
+
+  // Wait for an updated pass
+  passes = 0;
+  for (int c = 0; c < 40 && passes < 2; c++) begin
+    cal_wait_chirps(1, 4_000);
+    cal_status_report("learning", status, passes);
+  end
+  if (!status[1]) tb_error("previous-valid not set after an update");
+
+  // Freeze and let two passes end
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b1, 2, 4));
+  apb_read(RegPdStatus, pd_before);
+  first_passes = passes;
+  for (int c = 0; c < 40 && passes < first_passes + 2; c++) begin
+    cal_wait_chirps(1, 4_000);
+    cal_status_report("frozen", status, passes);
+  end
+  apb_read(RegPdStatus, pd_after);
+  if (passes < first_passes + 2) tb_error("frozen engine stopped reporting passes");
+  if (pd_after[0] != pd_before[0] || pd_after[8]) tb_error("frozen engine swapped the table");
+  if (status[1]) tb_error("previous-valid still set after a frozen pass");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
+
+// Loss of signal for a whole pass discards it
+task automatic cal_test_los();
+  logic [31:0] status;
+  logic [31:0] rms_before;
+  logic [31:0] rms_after;
+  logic [31:0] mean_before;
+  logic [31:0] mean_after;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  int table_before[PdEntries];
+  int table_after[PdEntries];
+  int passes;
+  int before_passes;
+  set_watchdog(64'd2_000_000);
+  cal_program(1'b0, 30, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 4);
+  cal_start_frame();
+  cal_wait_passes(2, 12, status, passes);
+
+  // Raise min_mag above every vector, then let the partly silent pass settle
+  cal_wait_chirps(1, 4_000);
+  apb_write(RegMonCfg, {8'd0, 8'd255, 16'hFFFF});
+  cal_wait_chirps(4, 8_000);
+  cal_status_report("silenced", status, before_passes);
+  apb_read(RegCalRms, rms_before);
+  apb_read(RegCalMean, mean_before);
+  apb_read(RegPdStatus, pd_before);
+  cal_read_active(0, table_before);
+  if (!status[1]) tb_error("previous-valid clear before the silent passes");
+
+  // Watch at least two whole silent passes
+  cal_wait_chirps(6, 10_000);
+  cal_status_report("after silence", status, passes);
+  apb_read(RegCalRms, rms_after);
+  apb_read(RegCalMean, mean_after);
+  apb_read(RegPdStatus, pd_after);
+  cal_read_active(0, table_after);
+  if (passes < before_passes + 2)
+    tb_error($sformatf("%0d passes ended while silenced", passes - before_passes));
+  if (status[5:4] != CalResDiscarded) tb_error("silenced pass not discarded");
+  if (rms_after != rms_before || mean_after != mean_before)
+    tb_error("CAL_RMS or CAL_MEAN changed by a discarded pass");
+  if (!status[1]) tb_error("previous-valid changed by a discarded pass");
+  if (pd_after[0] != pd_before[0] || pd_after[8]) tb_error("a discarded pass swapped the table");
+  if (cal_table_diffs(table_before, table_after) != 0)
+    tb_error("a discarded pass changed the active table");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
+
+// Disable or commit in mid-pass ends it without a result or swap
+task automatic cal_test_abort(bit use_commit);
+  logic [31:0] status;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  int passes;
+  int before_passes;
+  set_watchdog(64'd1_500_000);
+  cal_program(1'b0, use_commit ? 6 : 14, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 8, 4);
+  cal_start_frame();
+  cal_wait_chirps(4, 20_000);
+  cal_status_report("mid-pass", status, before_passes);
+  apb_read(RegPdStatus, pd_before);
+  if (use_commit) begin
+    write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+    write_pcode(0, '0);
+    apb_write(RegCalAdvance, 32'd24);
+    apb_write(RegCtrl, {29'd0, 1'b1, 1'b0, 1'b0});
+    wait_frames_done(400_000);
+
+    // Run a second frame, too short to finish a pass begun before the commit
+    write_frame(0, 0, 4, 1);
+    commit();
+    arm(1'b0);
+    sync_edge(0);
+    cal_wait_chirps(4, 20_000);
+    wait_frames_done(400_000);
+  end else begin
+    apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 8, 4));
+    cal_wait_chirps(8, 20_000);
+  end
+  cal_status_report("after abort", status, passes);
+  apb_read(RegPdStatus, pd_after);
+  if (passes != before_passes) tb_error("a pass ended after the abort");
+  if (pd_after[0] != pd_before[0] || pd_after[8]) tb_error("the aborted pass swapped the table");
+  if (status[1]) tb_error("previous-valid set after the abort");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
+
+// Reset during an update leaves the block in its reset state
+task automatic cal_test_reset_mid();
+  logic [31:0] status;
+  logic [31:0] value;
+  int passes;
+  int target;
+  set_watchdog(64'd1_500_000);
+  cal_program(1'b0, 14, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 1, 1);
+  cal_start_frame();
+  cal_wait_passes(2, 8, status, passes);
+
+  // Find the next pass's chirp from the engine's last swap request
+  apb_read(RegPdStatus, value);
+  while (!value[8]) apb_read(RegPdStatus, value);
+  target = cal_lead_chirp() + 1;
+  while (!(cal_out_chirp == target && cal_out_pos >= 712)) @(negedge clk);
+
+  // Assert the reset between clock edges, 40 PFD cycles after that ramp's end, inside the end-of-pass work
+  wait_pfd(40);
+  apb_read(RegPdStatus, value);
+  $display("  reset at output chirp %0d cycle %0d, PD_STATUS 0x%0h", cal_out_chirp, cal_out_pos,
+           value[15:0]);
+  beat_enable = 1'b0;
+  cal_measure_on = 1'b0;
+  @(posedge clk);
+  #1;
+  reset_assert();
+  psel = 1'b0;
+  penable = 1'b0;
+  repeat (4) @(negedge clk);
+  reset_release();
+  check_mod_en = 1'b1;
+
+  // Check every calibration register against its reset value
+  apb_read(RegCalStatus, value);
+  if (value != 0) tb_error($sformatf("CAL_STATUS 0x%0h after reset", value));
+  apb_read(RegCalPasses, value);
+  if (value != 0) tb_error("CAL_PASSES not zero after reset");
+  apb_read(RegCalRms, value);
+  if (value != 0) tb_error("CAL_RMS not zero after reset");
+  apb_read(RegCalMean, value);
+  if (value != 0) tb_error("CAL_MEAN not zero after reset");
+  apb_read(RegCalCtrl, value);
+  if (value != cal_ctrl_word(1'b0, 1'b0, 8, 4))
+    tb_error($sformatf("CAL_CTRL 0x%0h after reset", value));
+  apb_read(RegPdStatus, value);
+  if (value != 0) tb_error("PD_STATUS not zero after reset");
+  apb_read(RegFlags, value);
+  if (value != 0) tb_error($sformatf("FLAGS 0x%0h after reset", value));
+
+  // Calibrate again from the reset state
+  cal_program(1'b0, 6, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 1, 1);
+  cal_start_frame();
+  cal_wait_passes(1, 6, status, passes);
+  if (status[5:4] != CalResUpdated) tb_error("first pass after the reset did not update");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
+
+// Retarget after convergence: the new profile's first pass must not diverge
+task automatic cal_test_retarget();
+  logic [31:0] status;
+  logic [31:0] flags;
+  logic [31:0] rms0;
+  logic [31:0] rms1;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  bit err;
+  int passes;
+  tb_profile_t prof;
+  set_watchdog(64'd3_000_000);
+  cal_start_tracking();
+
+  // Profile 0 on the short ramp, profile 1 the same ramp higher in the band
+  prof = recipe_profile();
+  prof.idle = 16'd800;
+  prof.ramp = 16'd512;
+  prof.ret = 16'd32;
+  prof.adc_start = 16'd64;
+  prof.adc_len = 16'd416;
+  prof.pd_step = pd_step_for(prof.ramp);
+  prof.pd_en = 1'b1;
+  prof.ret_step = 32'hFFFF_FFFF;
+  cal_ramp_len = prof.ramp;
+  cal_chirp_len = 1344;
+  cal_start_word = longint'(prof.start) <<< 8;
+  cal_slope_word = longint'($signed(prof.slope));
+  write_profile(0, prof);
+  prof.start = {7'd122, 24'h000000};
+  write_profile(1, prof);
+  write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+  write_chirp(1, 16'd0, 8'd0, 8'd0, 3'd1);
+  write_pcode(0, '0);
+  write_frame(0, 1, 40, 1);
+  apb_write(RegCalAdvance, 32'd24);
+  commit();
+  cal_load_banks(0, 0);
+  cal_load_banks(1, 0);
+  clear_flags();
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 2);
+  cal_start_frame();
+
+  // Converge on profile 0
+  cal_wait_passes(5, 60, status, passes);
+  apb_read(RegCalRms, rms0);
+  if (!status[1]) tb_error("previous-valid not set on profile 0");
+
+  // Move the engine to profile 1
+  apb_write(RegCalCtrl, cal_ctrl_profile(1'b1, 1'b0, 1, 2, 2));
+  apb_read(RegCalStatus, status);
+  if (status[1]) tb_error("previous-valid still set after the profile changed");
+  apb_read(RegPdStatus, pd_before);
+  cal_wait_passes(passes + 1, 20, status, passes);
+  apb_read(RegCalRms, rms1);
+  apb_read(RegFlags, flags);
+  $display("  profile 0 CAL_RMS %0d LSB, first profile 1 pass CAL_RMS %0d LSB, result %0d",
+           rms0[17:0], rms1[17:0], status[5:4]);
+  if (rms1[17:0] <= 2 * rms0[17:0])
+    tb_error("profile 1 pass not above twice profile 0's rms, the case is not exercised");
+  if (flags[FlagCalDiv] || status[2]) tb_error("divergence flagged on the new profile");
+  if (status[5:4] != CalResUpdated) tb_error("first pass of the new profile did not update");
+
+  // Release of profile 0 and a second update of profile 1
+  apb_read(RegPdStatus, pd_before);
+  cal_sync_model(pd_before);
+  apb_write_err(cal_pd_addr(!pd_before[0], 0, 3), 32'd5, 4'hF, err);
+  if (err) tb_error("bus write to profile 0's shadow bank refused after the retarget");
+  cal_wait_passes(passes + 1, 20, status, passes);
+  apb_read(RegPdStatus, pd_after);
+  if (pd_after[0] != pd_before[0]) tb_error("profile 0 swapped after the retarget");
+  apb_read(RegFlags, flags);
+  if (flags[FlagCalDiv]) tb_error("divergence flagged on the second pass of the new profile");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
+
+// Predicted node value after one pass, from the plant's ramp error and the spec's binning,
+// or binned by the advanced position with an 8-bit index, which wraps the ramp's end to node 0
+function automatic real cal_predict_node(int node, int phase, int unsigned mu, int unsigned chirps,
+                                         bit wrap);
+  longint step;
+  real g;
+  step = longint'(pd_step_for(16'(cal_ramp_len)));
+  g = 0.0;
+  for (int km = phase; km < int'(cal_ramp_len) - int'(u_beat.mon_latency()); km += 4) begin
+    longint x;
+    int i;
+    int upper;
+    real e;
+    x = longint'(wrap ? km + 24 : km) * step;
+    if (!wrap && x >= (longint'(255) << 24)) continue;
+    i = int'(x >>> 24) % 256;
+    upper = wrap ? (i + 1) % 256 : i + 1;
+    if (i != node && upper != node) continue;
+    if (!cal_capture.exists(km)) continue;
+    e = cal_capture[km] / CalTableLsbRfHz;
+    g += e * real'(step) / 4194304.0;
+  end
+  return -g * real'(chirps) / real'(1 << mu);
+endfunction
+
+// One calibration run on the recipe with K 1, returning the rms of the chirp after three updates
+task automatic cal_run_recipe(int unsigned advance, int fill, longint beat_nom, int unsigned chirps,
+                              output real rms_end, output real mean_end);
+  logic [31:0] status;
+  int first;
+  int passes;
+  cal_program(1'b1, chirps, advance);
+  cal_load_banks(0, fill);
+  clear_flags();
+  first = cal_chirp_rms.size();
+  cal_capture.delete();
+  cal_capture_chirp = first;
+  cal_configure(u_beat.cal_scale(), beat_nom, 1, 1);
+  cal_start_frame();
+  for (int c = 0; c < int'(chirps); c++) begin
+    cal_wait_chirps(1, 40_000);
+    if (c > 0) begin
+      cal_status_report($sformatf("chirp %0d", c), status, passes);
+      $display("  chirp %0d: rms %.1f kHz, mean %.1f kHz", c - 1, cal_chirp_rms[$] / 1e3,
+               cal_chirp_mean[$] / 1e3);
+    end
+  end
+  wait_frames_done(40_000);
+  $display("  chirp %0d: rms %.1f kHz, mean %.1f kHz", chirps - 1, cal_chirp_rms[$] / 1e3,
+           cal_chirp_mean[$] / 1e3);
+  rms_end  = cal_chirp_rms[$];
+  mean_end = cal_chirp_mean[$];
+endtask
+
+// Advance 24 against advance 0, and the nodes learned at the ramp's ends
+task automatic cal_test_advance();
+  logic [31:0] status;
+  logic [31:0] value;
+  int values[PdEntries];
+  int nodes[7] = '{0, 1, 2, 128, 253, 254, 255};
+  real rms_24;
+  real rms_0;
+  real mean_end;
+  int passes;
+  set_watchdog(64'd3_000_000);
+
+  // Advance 24, then read the table of the first update
+  cal_program(1'b1, 1, 24);
+  cal_load_banks(0, 0);
+  cal_capture.delete();
+  cal_capture_chirp = cal_chirp_rms.size();
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 1, 1);
+  apb_read(RegPdStatus, value);
+  cal_start_frame();
+  wait_frames_done(40_000);
+  cal_wait_sel(0, value[0]);
+  cal_status_report("one chirp", status, passes);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_read_active(0, values);
+  foreach (nodes[n]) begin
+    real best;
+    real predicted;
+    real wrapped;
+    best = 1.0e30;
+    for (int phase = 0; phase < 4; phase++) begin
+      real p;
+      p = cal_predict_node(nodes[n], phase, 1, 1, 1'b0);
+      if ($abs(p - real'(values[nodes[n]])) < $abs(best - real'(values[nodes[n]]))) begin
+        best = p;
+        wrapped = cal_predict_node(nodes[n], phase, 1, 1, 1'b1);
+      end
+    end
+    predicted = best;
+    $display(
+        "  node %0d: table %0d, predicted from the plant %.0f, binned by the advanced position %.0f",
+        nodes[n], values[nodes[n]], predicted, wrapped);
+    if ($abs(real'(values[nodes[n]]) - predicted) > 0.1 * $abs(predicted) + 150.0)
+      tb_error($sformatf("node %0d is %0d, predicted %.0f", nodes[n], values[nodes[n]], predicted));
+  end
+
+  // Three updates at each advance
+  cal_run_recipe(24, 0, u_beat.beat_nom(RecipeSlope), 8, rms_24, mean_end);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_run_recipe(0, 0, u_beat.beat_nom(RecipeSlope), 8, rms_0, mean_end);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  $display("ADVANCE rms of the last chirp: advance 24 %.1f kHz, advance 0 %.1f kHz",
+           rms_24 / 1e3, rms_0 / 1e3);
+  if (!(rms_24 < rms_0)) tb_error("advance 24 did not end below advance 0");
+  beat_enable = 1'b0;
+endtask
+
+// A constant table offset must be learned away, so the zero comes from before the window
+task automatic cal_test_zero_ref();
+  real rms_end;
+  real mean_end;
+  int  first;
+  set_watchdog(64'd3_000_000);
+  first = cal_chirp_rms.size();
+  cal_run_recipe(24, 2000, u_beat.beat_nom(RecipeSlope), 8, rms_end, mean_end);
+  $display(
+      "ZERO_REF chirp 0 mean %.1f kHz with a +%.1f kHz table, last chirp mean %.1f kHz, rms %.1f kHz",
+      cal_chirp_mean[first] / 1e3, 2000.0 * CalTableLsbRfHz / 1e3, mean_end / 1e3, rms_end / 1e3);
+  if ($abs(mean_end) > 50.0e3) tb_error("a constant offset remains after three updates");
+  beat_enable = 1'b0;
+endtask
+
+// A known CAL_BEAT_NOM error is learned as a slope, and CAL_MEAN reports it
+task automatic cal_test_beat_nom_mismatch();
+  logic [31:0] status;
+  logic [31:0] mean_nom;
+  logic [31:0] mean_off;
+  longint nominal;
+  longint offset;
+  real predicted_mean;
+  real seen_mean;
+  real exact_nom;
+  real predicted_slope;
+  real slope;
+  real rms_end;
+  real mean_end;
+  int passes;
+  set_watchdog(64'd3_000_000);
+  nominal = u_beat.beat_nom(RecipeSlope);
+  offset = nominal / 512;
+  exact_nom = 4.0 * CalRefHz * real'(RecipeSlope) / 4294967296.0 * 2.5e-9 * 262144.0 * 65536.0;
+
+  // First pass with the nominal value
+  cal_program(1'b1, 1, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), nominal, 1, 1);
+  cal_start_frame();
+  wait_frames_done(40_000);
+  cal_status_report("nominal pass", status, passes);
+  apb_read(RegCalMean, mean_nom);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+
+  // Same first pass with the offset value, then three more updates
+  cal_program(1'b1, 2, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), nominal + offset, 1, 1);
+  cal_start_frame();
+  cal_wait_passes(1, 4, status, passes);
+  apb_read(RegCalMean, mean_off);
+  wait_frames_done(40_000);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  predicted_mean = -4.0 * real'(offset) / 65536.0;
+  seen_mean = real'($signed(mean_off) - $signed(mean_nom)) / 256.0;
+  $display("  CAL_MEAN nominal %.3f, offset %.3f LSB: change %.3f LSB, predicted %.3f LSB",
+           real'($signed(mean_nom)) / 256.0, real'($signed(mean_off)) / 256.0, seen_mean,
+           predicted_mean);
+  if ($abs(seen_mean - predicted_mean) > 0.01 * $abs(predicted_mean) + 0.02)
+    tb_error("CAL_MEAN change differs from the predicted residual");
+
+  cal_run_recipe(24, 0, nominal + offset, 8, rms_end, mean_end);
+  cal_capture.delete();
+  cal_capture_chirp = cal_chirp_rms.size();
+  cal_program(1'b1, 1, 24);
+  cal_start_frame();
+  wait_frames_done(40_000);
+  slope = cal_capture_slope(320, 6080);
+  predicted_slope = real'(offset) / exact_nom * 4.0 * CalRefHz * real'(RecipeSlope) / 4294967296.0;
+  $display("BEAT_NOM offset %0d (1/512): learned RF slope error %.1f Hz per cycle, predicted %.1f",
+           offset, slope, predicted_slope);
+  if ($abs(slope - predicted_slope) > 0.2 * $abs(predicted_slope))
+    tb_error("learned slope error differs from the prediction by more than 20 percent");
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  beat_enable = 1'b0;
+endtask
+
+// A frozen pass clears previous-valid, so a worse pass after it updates without rollback
+task automatic cal_test_freeze_worse();
+  logic [31:0] status;
+  logic [31:0] count;
+  logic [31:0] rms_frozen;
+  logic [31:0] rms_worse;
+  logic [31:0] flags;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  int passes;
+  int frozen_at;
+  set_watchdog(64'd2_000_000);
+  cal_program(1'b0, 40, 24);
+  cal_load_banks(0, 0);
+  clear_flags();
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 2, 2);
+  cal_start_frame();
+  cal_wait_passes(3, 20, status, passes);
+  if (!status[1]) tb_error("previous-valid not set after updates");
+
+  // Freeze one pass, then worsen the next at once
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b1, 2, 2));
+  apb_read(RegCalPasses, count);
+  frozen_at = int'(count[15:0]) + 1;
+  do
+    apb_read(RegCalPasses, count);
+  while (int'(count[15:0]) < frozen_at && model.out_busy(
+      current_cycle
+  ));
+  wait_clk(1000);
+  apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(RecipeSlope) * 103 / 100));
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b0, 2, 2));
+  apb_read(RegCalRms, rms_frozen);
+  apb_read(RegCalStatus, status);
+  apb_read(RegPdStatus, pd_before);
+  if (status[1]) tb_error("previous-valid set after a frozen pass");
+  cal_wait_passes(frozen_at + 1, 20, status, passes);
+  apb_read(RegCalRms, rms_worse);
+  apb_read(RegFlags, flags);
+  cal_wait_chirps(2, 4_000);
+  apb_read(RegPdStatus, pd_after);
+  $display("  frozen pass CAL_RMS %0d LSB, worse pass CAL_RMS %0d LSB, result %0d",
+           rms_frozen[17:0], rms_worse[17:0], status[5:4]);
+  if (rms_worse[17:0] <= 2 * rms_frozen[17:0])
+    tb_error("worse pass not above twice the frozen rms, the case is not exercised");
+  if (flags[FlagCalDiv] || status[2]) tb_error("divergence flagged after a frozen pass");
+  if (status[5:4] != CalResUpdated) tb_error("worse pass did not update");
+  if (pd_after[0] == pd_before[0]) tb_error("worse pass did not swap");
+  disarm();
+  wait_frames_done(400_000);
+  beat_enable = 1'b0;
+endtask
