@@ -183,6 +183,12 @@ given.
    * - previous-valid cleared by every pass without an update swap
      - after a frozen pass the shadow bank no longer holds the table before
        the one being measured
+   * - the expected beat advance counts ramp cycles between samples
+     - switching it on per sample subtracts a whole interval at the ramp
+       start and leaves a constant frequency offset
+   * - samples spread over their nodes with interpolation weights
+     - equal weights let a node sum a varying number of samples, which leaves
+       a ripple at the node rate
    * - ``MON_LATENCY`` excludes the monitor pipeline
      - the samples already carry the tags of their arrival cycle
    * - slope error carries 8 fraction bits

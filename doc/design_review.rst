@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it. A second review of the plan added five cases, and integration of the
+units found six more faults in the specification and the design. Each row
+gives the failing case, its severity, the fix, and the test that covers it.
+Top-level tests are in ``dv/tests/main.list`` and ``dv/tests/cal.list``, and
+unit runs in ``dv/unit/``. All of them run under ``make test``.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A commit during continuous frames flips the tables after the next
+       frame's first entry was prefetched from the old ones, so that chirp
+       runs the old start, TX mask and phase code on new profiles
+     - high
+     - The shadow side is locked from commit to apply. The sequencer fetches
+       the next first entry from the shadow tables and applies the commit
+       with it in one clock. ``arm`` is refused before the first commit, and
+       ``arm`` with ``commit`` applies the commit first
+     - ``commit_midframe``, ``commit_sync``, ``arm_commit``,
+       ``arm_before_commit``
+   * - A predistortion swap requested while disarmed waits for a chirp
+       boundary that never comes, so the bank stays locked at bring-up
+     - high
+     - Outside a lead frame a pending swap is applied at once
+     - ``pd_banks``, ``cal_bringup``
+   * - The divergence test compares a new profile's first pass with another
+       profile's rms and rolls back to a table that was never calibrated
+     - high
+     - A previous-valid bit, set by an update swap and cleared on enable,
+       retarget, commit and bus access to the profile
+     - ``cal_retarget``, ``cal_diverge``
+   * - The unwrap wraps the phase before subtracting the expected advance,
+       so a gap of rejected samples at a large advance adds a full turn
+     - high
+     - The expected advance is subtracted before the modulo
+     - ``mon_cases`` in ``dv/unit/mon``
+   * - A bus swap of the calibrated profile activates a half-written table
+     - medium-high
+     - Bus writes and swaps of the profile the engine owns end with PSLVERR
+     - ``cal_apb_swap_update``
+   * - Binning by the advanced predistortion position cancels the advance
+       and wraps the last samples to node 0
+     - high
+     - Bins by the ramp position the sample measured, and drops positions
+       past node 255
+     - ``cal_advance``
+   * - The CORDIC misses 3 LSB near 1/64 of full scale with log2(n) guard
+       bits alone
+     - high
+     - The pre-rotation stages normalize I and Q by their redundant sign bits
+     - ``cordic`` in ``dv/unit/mon``
+   * - An integer ``CAL_BEAT_NOM`` is learned as a linear frequency error of
+       up to 0.69 MHz rms
+     - high
+     - ``CAL_BEAT_NOM`` has 16 fraction bits and ``CAL_MEAN`` reports the
+       residual for firmware to trim
+     - ``cal_beat_nom_mismatch``, ``cal_linearity``
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The running error takes its zero at the first ramp sample, which the
+       advanced correction has already moved, so a constant offset is learned
+     - high
+     - The zero is taken from idle samples before the predistortion window
+       opens
+     - ``cal_zero_ref``, ``cal_linearity``
+   * - Differenced dither at the first stage can need a borrow that a carry
+       of 0 or 1 cannot represent, raising the mean modulus by 0.25
+     - high
+     - The dither bit is the carry-in of the second accumulator
+     - ``mash`` in ``dv/unit/mash``, ``dither``
+   * - A pass without usable samples divides 0 by 0 and reports convergence
+       or divergence
+     - medium
+     - A pass below ``CAL_MIN_SAMPLES`` is discarded and changes nothing
+     - ``cal_los``
+   * - After a frozen pass, a worse pass rolls back to a table older than the
+       one measured
+     - medium
+     - Every completed pass without an update swap clears previous-valid
+     - ``cal_freeze_worse``, ``cal_freeze``
+   * - ``MON_LATENCY`` counted the monitor pipeline, although the samples
+       carry the tags of their arrival, so errors were binned 8 cycles early
+     - medium
+     - ``MON_LATENCY`` covers the delay line and the ADC only
+     - ``cal_linearity``, ``cal_advance``
+
+Found during integration
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The expected advance switched on per sample subtracts a whole sample
+       interval at the ramp start, leaving the RF about 1.1 MHz high
+     - high
+     - The expected advance counts the ramp cycles between the two RF
+       instants, and ``CAL_BEAT_NOM`` is given per ramp cycle
+     - ``cal_linearity``, ``mon_random``
+   * - Equal weights on both nodes of a sample make a node sum 12, 13 or 14
+       samples of the recipe, leaving a 1.75 MHz ripple of about 150 kHz rms
+     - high
+     - Each sample is spread over its nodes with the interpolation weights
+     - ``cal_linearity``
+   * - The ramp recurrence started from F_(-1) = S, against its own closed
+       form
+     - low
+     - F_0 = S
+     - ``random_profiles``
+   * - The sequencer fetched from the active tables before any commit, so
+       unwritten entries drove unknown RAM addresses
+     - low
+     - No entry is fetched from the active tables before the first commit
+     - ``recipe`` (RAM address assertions)
+   * - A swap requested in a chirp-start cycle was applied at once
+     - medium
+     - Each bus request is decided in the record of its own PFD cycle
+     - ``pd_swap_start``
+   * - The end of a calibration pass outlasted the recipe's return, so each
+       swap landed one chirp late and only three updates fitted in 32 chirps
+     - medium
+     - The two divisions run in parallel and the chirp events are delayed by
+       the monitor's exact latency
+     - ``cal_linearity`` (prints when each swap applies)
