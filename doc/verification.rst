@@ -1,0 +1,375 @@
+Verification plan
+=================
+
+The top-level testbench drives ``imf_top`` through its ports only and checks
+every PFD-rate output on every PFD cycle against a transaction-level model
+written from the interface specification. The model and the tests were written
+without reading the RTL, so where the two disagree you decide from the
+specification which one is fixed.
+
+Testbench
+---------
+
+The bench top is ``dv/tb/imf_tb.sv``. It contains the clock and strobe
+generator, a sync source, the APB driver, the output scoreboards, a cycle
+watchdog and the plant models of the PLL and the delay-line beat, which feed
+the monitor inputs. The file list is ``dv/tb/imf_tb.f``.
+
+All bench inputs change at falling clock edges, so every rising edge sees
+stable values. The strobe runs one clock in three, also during reset. The
+bench counts its own time from reset release: clock edge 0 is the first rising
+edge after release, and lead cycle 0 is the first PFD edge after it.
+
+The APB driver takes requests from a mailbox and runs one transfer at a time.
+It checks that ``pready_o`` is low in the first access clock, that register
+accesses complete in the second clock, that table accesses and ``PD_SWAP``
+writes complete within 12 clocks whether or not a frame runs, that
+``prdata_o`` is zero outside a completing read and that ``pslverr_o`` is only
+high with ``pready_o``. The model predicts PSLVERR and
+the read data of every transfer, and the driver compares both.
+
+Outputs are sampled at the falling edge after each PFD edge. At the other two
+falling edges of the cycle the bench checks that no PFD-rate output has
+changed. While ``rst_ni`` is low it checks the reset values of the outputs, and
+from reset release until PFD cycle 8 it expects ``div_mod_o`` to hold 118.
+
+You select a test with ``+TEST=<name>`` and its seed with ``+SEED=<n>``. The
+last line of a run is ``TEST <name> PASSED`` or ``TEST <name> FAILED (<n>
+errors)``, and a failed run ends with an error so that the simulator exits
+nonzero. ``+MAX_CLK=<n>`` sets the watchdog, and ``+APB_TRACE`` prints every
+completed transfer with its clock and PFD cycle.
+
+Reference model
+---------------
+
+``dv/model/imf_model_pkg.sv`` mirrors the register map: shadow and active
+profiles and frame registers, the two chirp and two phase-code tables with
+their staging registers and role swap at commit, the predistortion banks with
+``sel`` and ``pend``, the MASH settings and the sticky flags. It marks table
+entries that were never written and reports any use of one as an error.
+
+Sequencing is modelled per chirp. At a sync event the model captures the frame
+and schedules its first chirp in lead cycle P + 12 - 9. At each chirp start it
+applies pending bank swaps and builds a chirp record with the clamped lengths,
+the start words S and S_next, the TX mask, the phase code and the active bank.
+From that record it produces, for every lead cycle, the ramp FCW, the
+interpolated correction, the corrected FCW and the modulus from the MASH
+recurrence with its LFSR and clamp. The event outputs of lead cycle L are
+expected in output cycle L + 9, and the modulus of lead cycle L on
+``div_mod_o`` during PFD cycle L + 8.
+
+The model takes the ramp as F_0 = S and F_k = sat(F_(k-1) + slope), with the
+return starting from sat(F_(ramp_len-1) + slope). A write to ``PARK``,
+``MASH_SEED``, ``MASH_CTRL`` or ``MOD_LIMITS`` acts from the lead cycle whose
+PFD edge is at or after the completing edge, so a write that completes on a
+PFD edge already acts in that cycle. The bench hands such a write to the model
+before the model steps that cycle. A ``PARK`` write whose first such cycle lies
+in a lead frame leaves the held FCW alone.
+
+Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
+that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
+``arm`` clears when the last counted frame ends in the output timeline. A sync
+while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
+not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
+after that end, and so does an idle commit written less than 4 cycles after
+it. Other idle commits apply at once in the model, which is inside the allowed
+6 cycles. A test that has measured the apply clock of the first commit hands
+it to the model, which then predicts every access around it exactly.
+
+Tests
+-----
+
+The list that the runner uses is ``dv/tests/main.list``. Each line holds a
+test, its seed and optional plusargs, and a trailing ``xfail`` marks a listed
+known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``recipe``
+     - Profile 0 with the recipe values (start N 118 + 0xC00000 / 2^24, slope
+       0x266666, ramp 6400, idle 800, return 160, ADC window 320 + 5760), one
+       entry, two loops, one frame. Every output on every cycle, FRAME_CTR,
+       CHIRP_CTR, ``CTRL.arm`` clearing after FRAME_COUNT frames, and FLAGS.
+   * - ``random_profiles``
+     - Up to eight random profiles with up-, down- and zero-slope chirps, a
+       random chirp table of up to six entries with offsets, jitter and phase
+       codes, up to three loops, two or three frames, random advance, seed and
+       dither. Three seeds.
+   * - ``random_init``
+     - A short random configuration run after a reset, meant to be started
+       from a random initial state of the DUT, with full checks.
+   * - ``sync_latency``
+     - 1,000 frames of the shortest chirp with the sync first seen on each of
+       the three clocks of a PFD cycle in turn. The bench measures the cycle of
+       the first ``chirp_start_o`` after each sync on the outputs, requires 12
+       every time and reports the mean and variance per edge and overall.
+   * - ``sync_midframe``
+     - Syncs before the first chirp and during the ramp are ignored and set the
+       sync-during-frame flag, W1C clears it, and a sync while disarmed starts
+       nothing and sets no flag. A sync inside a frame after ``arm`` was
+       cleared sets the flag.
+   * - ``frame_count``
+     - FRAME_COUNT 3 with four syncs and ``arm`` written again after two frames
+       runs three frames. ``arm`` still reads 1 after the last frame has ended
+       in the lead timeline, a sync before its end in the output timeline sets
+       the sync-during-frame flag, and ``arm`` reads 0 afterwards.
+       FRAME_COUNT 0 runs until ``arm`` is cleared, the running frame finishes
+       and the next sync is ignored.
+   * - ``min_clamp``
+     - Idle, ramp and return below their minimums are raised and set the
+       configuration flag, a chirp that needs no clamp sets none, and
+       ``last`` below ``first`` with zero loops runs ``first`` once and flags
+       at commit.
+   * - ``mod_boundary``
+     - Ramps that cross an integer N below MOD_MIN and above a lowered MOD_MAX,
+       FCW saturation at both ends of the range, and wider limits with dither.
+       The model's clamped modulus and the range flag.
+   * - ``frac_zero``
+     - Integer N with zero slope and dither off. PARK written to N 121 with
+       zero fraction so that it acts in lead cycle 0: ``div_mod_o`` is 121 on
+       every cycle from PFD cycle 8 to the end of a frame. Then residues of an
+       earlier fraction: the running sum of (modulus - N) from the first cycle
+       with zero fraction stays within -3 .. 3 on every cycle. Bit-exact
+       stream throughout.
+   * - ``dither``
+     - Dither on with a random seed, seed zero (replaced by 1), and dither
+       switched off and on mid-run. Bit-exact stream. Two seeds.
+   * - ``commit_midframe``
+     - A new configuration committed during a frame under continuous frames.
+       ``CTRL.commit`` reads 1 while pending, shadow writes and staging-word
+       writes end with PSLVERR, a second commit write merges without error,
+       and the next frame's first chirp runs the new profile, offset, TX mask
+       and phase code. A last word written alone afterwards takes the staging
+       words from before the commit. Two seeds.
+   * - ``commit_sync``
+     - Commit write and sync in the same clock, and sync one clock earlier.
+       The frame starts on the old configuration and the commit applies at its
+       end.
+   * - ``arm_commit``
+     - ``arm`` and ``commit`` in one write after reset: the commit applies and
+       ``arm`` is set.
+   * - ``arm_before_commit``
+     - ``arm`` before any commit is refused with the configuration flag, and a
+       sync starts nothing.
+   * - ``pcode``
+     - All 256 phase codes random, 16 entries with random codes on the
+       shortest legal chirp and on clamped profiles, three loops. Each chirp's
+       words on the exact cycle. Two seeds.
+   * - ``apb_random``
+     - Reset values, then 3,000 random transfers over registers, profiles,
+       tables, predistortion banks, swap requests and unmapped words, with
+       random strobes. PSLVERR and read data against the model, IRQ from the
+       configuration flag and its W1C, and shadow writes while a commit is
+       pending. Two seeds.
+   * - ``reset_midframe``
+     - Reset asserted between clock edges during a frame, once during a table
+       read and once during a register write. Outputs during reset, an access
+       in the first clock after release, reset values, then a full frame.
+   * - ``pd_banks``
+     - Bring-up of both banks of two profiles while disarmed, with a write to
+       the active bank refused and each swap applied outside a frame. Frames
+       with predistortion and a random advance, bit-exact. Two swap requests
+       inside one chirp set the collision flag, and writes to the pending and
+       the active bank end with PSLVERR. Banks and swaps of a profile owned by
+       calibration end with PSLVERR. Two seeds.
+   * - ``pd_swap_start``
+     - A swap request that completes in a chirp-start cycle stays pending
+       until the following chirp.
+   * - ``write_timing``
+     - PARK, MASH_SEED, MASH_CTRL and MOD_LIMITS written so that each write
+       completes on each of the three clocks of a PFD cycle, checked by the
+       modulus stream. PARK written on the edges around the first and last
+       lead cycle of a frame, where a write whose first cycle is in the frame
+       is ignored and one whose first cycle follows it sets the held FCW.
+   * - ``commit_window``
+     - CTRL.commit polled after an idle commit, after a commit pending at the
+       end of a frame, and after an idle commit written one cycle after a lead
+       frame ended. It reads 1 until 4 PFD cycles after the frame end and 0
+       from 6 cycles after the commit write or the frame end.
+   * - ``arm_apply``
+     - After reset, the first commit written on a PFD edge and CTRL read at
+       each of 24 clocks after it give the apply clock. ``arm`` written alone
+       at each of those clocks is refused with the configuration flag up to
+       and including the apply clock and accepted after it.
+   * - ``loops_max``
+     - One frame of 65,535 loops of the shortest chirp (136 PFD cycles each,
+       about 26.7 million clocks). ``+LOOPS=<n>`` shortens it. CHIRP_CTR at the
+       end.
+
+Known issues
+------------
+
+No test of ``main.list`` is listed as a known issue. The PD_SWAP latency
+became a table-like 12-clock bound in the specification, the timed register
+writes were settled as "at or after" the completing edge, and a swap
+requested in a chirp-start cycle now waits for the following chirp, so
+``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
+
+What the bench does not check
+-----------------------------
+
+Flags 4 to 7 and the calibration status registers are compared only while
+calibration has never been enabled. An idle commit applies within 6 PFD cycles
+of its write at a clock that the specification leaves open, so outside
+``arm_apply`` the model applies it at once and does not compare reads of CTRL,
+STATUS, ACTIVE and the tables within 40 clocks of a commit write or within 8
+cycles after a frame that ended with a commit pending. The tests send no sync
+in that window, so a frame started by a sync during the fetch of an idle
+commit is not checked. STATUS bits 1 to 3 and 6 and the counters are compared
+only between frames.
+
+The specification gives no upper bound for a commit that waits for the end of
+a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
+like an idle commit, which is the bench's reading. The test polls CTRL every
+4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
+commit that lowers
+``FRAME_COUNT`` below the frames already run is modelled but not stimulated,
+and neither is a write that sets ``arm`` in the clock in which the last
+counted frame clears it. ``arm_apply`` relies on the apply clock of the first
+commit being the same in every run after reset, which it measures but does not
+prove.
+
+Calibration and monitor
+-----------------------
+
+The plant models stand in for the PLL and the delay line. The PLL model is a
+discrete-time third-order loop updated once per PFD cycle. The divider counts
+the modulus, and a two-pole loop filter with finite DC gain drives a quadratic
+VCO from 19.0 to 20.25 GHz whose gain falls 2:1 across the band. The loop gain
+is 1 MHz at the band centre, and the finite DC gain makes the ramp lag follow
+the VCO gain. The beat model takes the RF phase difference across a 2.5 ns
+delay line at half of full scale with 3 LSB of noise, and presents a sample
+every 12 clocks after an 8-clock ADC latency. You get the firmware settings
+from the beat model's functions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting or figure
+     - Value
+     - Measured by
+   * - MON_LATENCY
+     - 3 PFD cycles
+     - ``imf_beat_model.mon_latency()``
+   * - CAL_SCALE
+     - 2560 (10.0 table LSB per phase LSB)
+     - ``imf_beat_model.cal_scale()``
+   * - CAL_BEAT_NOM for the recipe
+     - 16106125 (245.76 phase LSB per PFD cycle)
+     - ``imf_beat_model.beat_nom()``
+   * - Uncorrected RF error over the ADC window
+     - 7956.6 kHz rms, mean -7943.3 kHz
+     - ``make test``, ``cal_linearity``
+   * - RF error of chirp 31, after three updates
+     - 155.4 kHz rms, mean -11.5 kHz (target below 100 kHz, not met)
+     - ``make test``, ``cal_linearity``
+   * - RF error after updates 1, 2 and 3
+     - 205.4, 166.9 and 155.4 kHz rms
+     - ``make test``, ``cal_linearity``
+   * - CAL_RMS after passes 1 to 4
+     - 7940.7, 217.9, 173.3 and 162.2 kHz
+     - ``make test``, ``cal_linearity``
+   * - Chirps at which the updates apply
+     - 9, 18, 27 and 36
+     - ``make test``, ``cal_linearity``
+   * - Engine swap request after the ramp end
+     - 174 lead cycles, on the recipe and on the short profile
+     - ``make test``, ``cal_linearity`` and ``cal_apb_swap_update``
+   * - RF error after three updates with K 1, advance 24 and advance 0
+     - 204.8 kHz and 561.3 kHz rms
+     - ``make test``, ``cal_advance``
+   * - Mean RF error with a +305.2 kHz table, first chirp and after three
+       updates
+     - -7638.3 kHz and +15.1 kHz
+     - ``make test``, ``cal_zero_ref``
+   * - CAL_MEAN change for CAL_BEAT_NOM 1/512 high
+     - -1.914 LSB, predicted -1.920 LSB
+     - ``make test``, ``cal_beat_nom_mismatch``
+   * - Learned RF slope error for CAL_BEAT_NOM 1/512 high
+     - 730.0 Hz per cycle, predicted 732.4 Hz per cycle
+     - ``make test``, ``cal_beat_nom_mismatch``
+   * - Monitor slope error against the reference, worst
+     - 352, 371 and 407 of 1537 (2^-8 phase LSB)
+     - ``make test``, ``mon_cases`` and ``mon_random`` seeds 1 and 2
+   * - CORDIC phase error, worst per band 512, 1024, 2048, 8192 and 32768
+       and up
+     - 0.99, 0.97, 0.95, 1.05 and 0.96 LSB (limit 3)
+     - ``make test``, ``cordic``
+   * - MASH spectrum slope, f_pfd/2000 to f_pfd/20
+     - 60.17 dB/decade, worst deviation 0.86 dB (limit 3 dB)
+     - ``make test``, ``periodogram.py`` on the ``imf_mash_tb`` stream
+
+The linearity target is missed because of the binning rule. Every sample adds
+the same weight to both nodes of its interval. With a sample every 4 PFD
+cycles and a node every 25.098 cycles, a node sums 12, 13 or 14 samples, and
+this gain pattern repeats at 1.750 MHz. The first update turns the smooth
+lag into a 1.750 MHz ripple of about 195 kHz, which later updates remove only
+slowly, because it lies above the loop bandwidth. An offline model of one
+update gives 257 kHz rms with the specified weights and 56 kHz with weights
+taken from the interpolation fraction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``imf_mash_tb``
+     - bit-exact modulus and range flag on every clock for 300,000 random lead
+       cycles, the clamp with narrow and inverted limits, constant N for a zero
+       fraction without dither, the exact mean with and without dither over
+       2^20 samples, the CW case at N = 119 with the first accumulator at
+       0xFFFFFF, 0xFFFFFE and 0xFFFFF0
+   * - ``cordic``
+     - 100,000 vectors against ``atan2``, magnitude within 1 LSB, every stage
+       against the floating-point model within the stated bounds, latency
+   * - ``mon_cases``
+     - ``imf_mon`` against a reference of the specification: rejection below
+       ``min_mag``, a beat through the origin at 8192 phase LSB per cycle with
+       four and eight rejections in a row, gaps beyond ``max_gap``, wraps in
+       both directions, zero and negative advance, the 12-clock spacing flag,
+       eligibility and latency
+   * - ``mon_random``
+     - 60 chirps with random advance, deviation, gaps, ``max_gap``, latency
+       and sample spacing
+   * - ``cal_linearity``
+     - recipe on the plant, rms per chirp, CAL_RMS per pass, the chirp at
+       which each swap applies (known issue, target missed)
+   * - ``cal_bringup``
+     - both banks of every profile loaded while disarmed, swaps apply at once
+   * - ``cal_apb_swap_update``
+     - PSLVERR for bus swaps and shadow-bank writes of the calibrated profile,
+       also during each end-of-pass work, one swap per engine update, no
+       collision flag
+   * - ``cal_diverge``
+     - wrong-sign CAL_SCALE, diverged flag, stop, and the table active before
+       the last update active again
+   * - ``cal_freeze``
+     - frozen passes report, do not swap and clear previous-valid
+   * - ``cal_freeze_worse``
+     - a pass above twice the frozen pass's rms updates without divergence
+   * - ``cal_los``
+     - passes with every vector below ``min_mag`` are discarded, with
+       CAL_RMS, CAL_MEAN, previous-valid and the table unchanged
+   * - ``cal_disable_mid``, ``cal_commit_mid``
+     - a pass ended by disable or commit gives no result and no swap
+   * - ``cal_reset_mid``
+     - reset during the end-of-pass work returns every calibration register
+       to reset, and calibration works again (known issue, a monitor
+       assertion fires on the reset)
+   * - ``cal_retarget``
+     - after convergence on profile 0, the first pass of profile 1 updates
+       without divergence although its rms is above twice profile 0's, and
+       profile 0 is released (known issue, a swap outside a frame is late)
+   * - ``cal_advance``
+     - nodes 0, 1, 2, 128, 253, 254 and 255 after one pass against the
+       plant's error binned by the ramp position, and advance 24 against
+       advance 0
+   * - ``cal_zero_ref``
+     - a constant table offset is learned away, so the zero comes from idle
+       samples before the window
+   * - ``cal_beat_nom_mismatch``
+     - CAL_MEAN change and learned slope for a known CAL_BEAT_NOM error

@@ -1,0 +1,974 @@
+// Transaction-level model
+
+package imf_model_pkg;
+
+  import imf_pkg::*;
+
+  localparam longint FcwLimit = (longint'(1) << FcwW) - 1;
+  localparam int unsigned RingSize = 64;
+  localparam int CommitGap = 4;
+  localparam int CommitSlack = 8;
+
+  // Expected values of one lead cycle
+  typedef struct {
+    longint fcw;
+    longint corrected;
+    int unsigned modulus;
+    bit chirp_start;
+    bit frame_start;
+    bit [NumTx-1:0] tx_en;
+    bit adc_valid;
+    bit [PcodeW-1:0] tx_phase;
+    bit in_frame;
+  } imf_expect_t;
+
+  // One chirp as the sequencer runs it
+  class imf_chirp_txn;
+    longint unsigned number;
+    int unsigned entry;
+    int unsigned profile;
+    longint idle_len;
+    longint ramp_len;
+    longint ret_len;
+    longint start_word;
+    longint next_start;
+    longint slope;
+    longint ret_step;
+    longint adc_start;
+    longint adc_len;
+    bit [NumTx-1:0] tx_mask;
+    bit pd_en;
+    bit pd_bank;
+    longint pd_step;
+    bit [PcodeW-1:0] pcode;
+    bit clamped;
+    bit last;
+    longint lead_start;
+
+    function longint length();
+      return idle_len + ramp_len + ret_len;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "chirp %0d entry %0d profile %0d lead %0d idle %0d ramp %0d return %0d S 0x%0h next 0x%0h",
+          number,
+          entry,
+          profile,
+          lead_start,
+          idle_len,
+          ramp_len,
+          ret_len,
+          start_word,
+          next_start
+      );
+    endfunction
+  endclass
+
+  // Frame parameters captured at its sync event
+  class imf_frame_txn;
+    int unsigned first;
+    int unsigned entries;
+    longint unsigned loops;
+    longint unsigned total;
+    int unsigned advance;
+    longint sync_cycle;
+    longint lead_start;
+  endclass
+
+  class imf_model;
+
+    // Register mirror
+    bit [31:0] shadow_prof[NumProfiles][8];
+    bit [31:0] active_prof[NumProfiles][8];
+    bit [31:0] shadow_range;
+    bit [31:0] shadow_loops;
+    bit [31:0] shadow_count;
+    bit [31:0] shadow_advance;
+    bit [31:0] active_range;
+    bit [31:0] active_loops;
+    bit [31:0] active_count;
+    bit [31:0] active_advance;
+    bit [31:0] irq_en;
+    bit [31:0] park;
+    bit [31:0] mash_ctrl;
+    bit [31:0] mash_seed;
+    bit [31:0] mod_limits;
+    bit [31:0] cal_ctrl;
+    bit [31:0] cal_scale;
+    bit [31:0] cal_beat_nom;
+    bit [31:0] cal_conv_thr;
+    bit [31:0] cal_min_samples;
+    bit [31:0] mon_cfg;
+    bit [31:0] mon_latency;
+    bit [NumFlags-1:0] flags;
+
+    // Control state
+    bit arm;
+    bit sync_src;
+    bit commit_pending;
+    bit arm_after_commit;
+    bit config_valid;
+    bit cal_touched;
+    longint last_commit_clk;
+    longint current_clk;
+    longint unsigned frames_this_arm;
+    longint arm_clear_cycle;
+    longint idle_apply_delay;
+    longint idle_apply_clk;
+    longint lead_end;
+    longint commit_apply_lead;
+    longint commit_end_lead;
+
+    // Tables: two RAMs each, one active and one shadow
+    bit [63:0] chirp_ram[2][NumChirps];
+    bit chirp_known[2][NumChirps];
+    bit [PcodeW-1:0] pcode_ram[2][NumPcodes];
+    bit pcode_known[2][NumPcodes];
+    bit table_active;
+    bit [31:0] chirp_stage;
+    bit [31:0] pcode_stage[3];
+    int pd_table[2][NumProfiles][PdEntries];
+    bit pd_known[2][NumProfiles][PdEntries];
+    bit [NumProfiles-1:0] pd_sel;
+    bit [NumProfiles-1:0] pd_pend;
+
+    // Sequencer
+    imf_frame_txn frame;
+    bit frame_pending;
+    bit lead_running;
+    longint out_busy_end;
+    imf_chirp_txn chirp;
+    imf_chirp_txn next_chirp;
+    longint chirp_pos;
+    longint unsigned chirp_number;
+    imf_chirp_txn chirp_log[$];
+
+    // Ramp
+    longint fcw_hold;
+    longint fcw_prev;
+    longint ret_value;
+
+    // Modulator
+    longint acc1;
+    longint acc2;
+    longint acc3;
+    int carry2_d1;
+    int carry3_d1;
+    int carry3_d2;
+    bit [LfsrW-1:0] lfsr;
+    bit seed_load;
+    bit [LfsrW-1:0] seed_value;
+
+    // Events and output timeline
+    bit [PcodeW-1:0] phase_hold;
+    imf_expect_t ring[RingSize];
+    longint last_lead;
+    longint unsigned frame_ctr;
+    longint unsigned chirp_ctr;
+    longint unsigned chirp_starts;
+    longint unsigned frame_starts;
+    longint unsigned range_events;
+    longint unsigned clamp_events;
+    longint unsigned pd_unknown_reads;
+    longint last_activity;
+    string notes[$];
+
+    function new();
+      reset();
+    endfunction
+
+    // Return every register to its reset value
+    function void reset();
+      foreach (shadow_prof[p, w]) begin
+        shadow_prof[p][w] = '0;
+        active_prof[p][w] = '0;
+      end
+      shadow_range = '0;
+      shadow_loops = 32'd1;
+      shadow_count = 32'd1;
+      shadow_advance = '0;
+      active_range = '0;
+      active_loops = 32'd1;
+      active_count = 32'd1;
+      active_advance = '0;
+      irq_en = '0;
+      park = 32'(ParkReset);
+      mash_ctrl = '0;
+      mash_seed = 32'(SeedReset);
+      mod_limits = {16'd0, ModMaxReset, ModMinReset};
+      cal_ctrl = 32'h0008_0400;
+      cal_scale = '0;
+      cal_beat_nom = '0;
+      cal_conv_thr = '0;
+      cal_min_samples = 32'd64;
+      mon_cfg = 32'h0008_0200;
+      mon_latency = '0;
+      flags = '0;
+      arm = 0;
+      sync_src = 0;
+      commit_pending = 0;
+      arm_after_commit = 0;
+      config_valid = 0;
+      cal_touched = 0;
+      last_commit_clk = -1000;
+      frames_this_arm = 0;
+      arm_clear_cycle = -1;
+      idle_apply_delay = -1;
+      idle_apply_clk = -1;
+      lead_end = -1000;
+      commit_apply_lead = -1;
+      commit_end_lead = -1000;
+
+      // Mark tables undefined
+      foreach (chirp_known[t, j]) chirp_known[t][j] = 0;
+      foreach (pcode_known[t, j]) pcode_known[t][j] = 0;
+      foreach (pd_known[b, p, i]) pd_known[b][p][i] = 0;
+      table_active = 0;
+      chirp_stage  = '0;
+      foreach (pcode_stage[w]) pcode_stage[w] = '0;
+      pd_sel = '0;
+      pd_pend = '0;
+
+      frame = null;
+      frame_pending = 0;
+      lead_running = 0;
+      out_busy_end = -1;
+      chirp = null;
+      next_chirp = null;
+      chirp_pos = 0;
+      chirp_number = 0;
+      chirp_log.delete();
+
+      fcw_hold = longint'(ParkReset) << SubW;
+      fcw_prev = fcw_hold;
+      ret_value = fcw_hold;
+
+      acc1 = 0;
+      acc2 = 0;
+      acc3 = 0;
+      carry2_d1 = 0;
+      carry3_d1 = 0;
+      carry3_d2 = 0;
+      lfsr = SeedReset;
+      seed_load = 0;
+      seed_value = '0;
+
+      phase_hold = '0;
+      foreach (ring[i]) ring[i] = '{default: 0};
+      last_lead = -1;
+      frame_ctr = 0;
+      chirp_ctr = 0;
+      chirp_starts = 0;
+      frame_starts = 0;
+      range_events = 0;
+      clamp_events = 0;
+      pd_unknown_reads = 0;
+      last_activity = 0;
+    endfunction
+
+    // Clamp to the FCW range and flag
+    function longint sat(longint value);
+      if (value < 0) begin
+        flags[FlagModRange] = 1;
+        range_events++;
+        return 0;
+      end
+      if (value > FcwLimit) begin
+        flags[FlagModRange] = 1;
+        range_events++;
+        return FcwLimit;
+      end
+      return value;
+    endfunction
+
+    function bit lead_busy();
+      return frame_pending || lead_running;
+    endfunction
+
+    function bit out_busy(longint cycle);
+      return frame_pending || lead_running || cycle <= out_busy_end;
+    endfunction
+
+    function bit cal_owns(int unsigned p);
+      return cal_ctrl[0] && (cal_ctrl[6:4] == p[2:0]);
+    endfunction
+
+    // Profile fields
+    function longint prof_start(int unsigned p);
+      return longint'(active_prof[p][0][30:0]);
+    endfunction
+
+    function longint start_word(int unsigned entry_index);
+      bit [63:0] entry;
+      int unsigned p;
+      longint offset;
+      entry = chirp_ram[table_active][entry_index];
+      p = entry[34:32];
+      offset = longint'($signed(entry[15:0]));
+      return sat((prof_start(p) << SubW) + (offset << OffsetLsb));
+    endfunction
+
+    // Build chirp number n of the running frame
+    function imf_chirp_txn build_chirp(longint unsigned n, longint lead);
+      imf_chirp_txn c;
+      bit [63:0] entry;
+      int unsigned p;
+      longint idle;
+      longint unsigned next_n;
+      int unsigned next_entry;
+      c = new();
+      c.number = n;
+      c.entry = (frame.first + int'(n % frame.entries)) % NumChirps;
+      c.lead_start = lead;
+      if (!chirp_known[table_active][c.entry])
+        notes.push_back($sformatf("model: chirp entry %0d used before it was written", c.entry));
+      entry = chirp_ram[table_active][c.entry];
+      p = entry[34:32];
+      c.profile = p;
+      idle = longint'(active_prof[p][2][15:0]) + longint'(entry[23:16]);
+      c.idle_len = (idle < MinIdle) ? MinIdle : idle;
+      c.ramp_len = (active_prof[p][2][31:16] < MinRamp) ? MinRamp : active_prof[p][2][31:16];
+      c.ret_len = (active_prof[p][3][15:0] < MinReturn) ? MinReturn : active_prof[p][3][15:0];
+      c.clamped = (idle < MinIdle) || (active_prof[p][2][31:16] < MinRamp) ||
+          (active_prof[p][3][15:0] < MinReturn);
+      c.start_word = start_word(c.entry);
+      c.last = (n + 1 == frame.total);
+      next_n = c.last ? 0 : n + 1;
+      next_entry = (frame.first + int'(next_n % frame.entries)) % NumChirps;
+      c.next_start = start_word(next_entry);
+      c.slope = longint'($signed(active_prof[p][1]));
+      c.ret_step = longint'(active_prof[p][4]);
+      c.adc_start = longint'(active_prof[p][5][15:0]);
+      c.adc_len = longint'(active_prof[p][5][31:16]);
+      c.tx_mask = active_prof[p][6][15:0];
+      c.pd_en = active_prof[p][6][16];
+      c.pd_step = longint'(active_prof[p][7]);
+      if (!pcode_known[table_active][entry[31:24]])
+        notes.push_back($sformatf("model: phase code %0d used before it was written", entry[31:24]
+                        ));
+      c.pcode = pcode_ram[table_active][entry[31:24]];
+      return c;
+    endfunction
+
+    // Apply pending bank swaps
+    function void apply_swaps();
+      pd_sel ^= pd_pend;
+      pd_pend = '0;
+    endfunction
+
+    // Copy shadow to active and swap tables
+    function void apply_commit();
+      foreach (shadow_prof[p, w]) active_prof[p][w] = shadow_prof[p][w];
+      active_range   = shadow_range;
+      active_loops   = shadow_loops;
+      active_count   = shadow_count;
+      active_advance = shadow_advance;
+      if (shadow_range[15:8] < shadow_range[7:0]) flags[FlagConfig] = 1;
+      if (shadow_loops[15:0] == 0) flags[FlagConfig] = 1;
+      table_active   = !table_active;
+      commit_pending = 0;
+      config_valid   = 1;
+      if (arm_after_commit) begin
+        arm_after_commit = 0;
+        set_arm();
+      end
+      // A count lowered below the frames run ends arming with the frame that just ran
+      if (arm && last_lead <= out_busy_end && active_count[15:0] != 0 &&
+          frames_this_arm >= active_count[15:0])
+        arm_clear_cycle = out_busy_end + 1;
+    endfunction
+
+    // A write that sets arm starts the frame count, one that finds it set changes nothing
+    function void set_arm();
+      if (!arm) begin
+        frames_this_arm = 0;
+        arm_clear_cycle = -1;
+      end
+      arm = 1;
+    endfunction
+
+    // Sync event seen in PFD cycle P
+    function void sync_event(longint cycle);
+      if (out_busy(cycle)) begin
+        flags[FlagSyncFrame] = 1;
+        return;
+      end
+      if (!arm) return;
+      frame = new();
+      frame.first = active_range[7:0];
+      frame.entries = (active_range[15:8] < active_range[7:0]) ? 1 :
+          active_range[15:8] - active_range[7:0] + 1;
+      frame.loops = (active_loops[15:0] == 0) ? 1 : active_loops[15:0];
+      frame.total = frame.loops * frame.entries;
+      frame.advance = active_advance[5:0];
+      frame.sync_cycle = cycle;
+      frame.lead_start = cycle + SyncToChirp - LeadD;
+      frame_pending = 1;
+      frames_this_arm++;
+    endfunction
+
+    // Advance the lead timeline by one PFD cycle
+    function void step(longint lead);
+      imf_expect_t e;
+      longint fcw;
+      longint corr;
+      longint k;
+      e = '{default: 0};
+      last_lead = lead;
+
+      // A commit waits CommitGap cycles after the end of the last lead frame
+      if (commit_pending && commit_apply_lead >= 0 && lead >= commit_apply_lead) begin
+        commit_apply_lead = -1;
+        apply_commit();
+      end
+
+      // The last counted frame has ended in the output timeline
+      if (arm_clear_cycle >= 0 && lead >= arm_clear_cycle) begin
+        arm = 0;
+        arm_clear_cycle = -1;
+      end
+
+      // Start the frame
+      if (frame_pending && lead == frame.lead_start) begin
+        frame_pending = 0;
+        lead_running = 1;
+        chirp_number = 0;
+        chirp_pos = 0;
+        chirp = null;
+      end
+
+      if (lead_running) begin
+        // Open the next chirp
+        if (chirp == null) begin
+          apply_swaps();
+          chirp = build_chirp(chirp_number, lead);
+          chirp.pd_bank = pd_sel[chirp.profile];
+          chirp_log.push_back(chirp);
+          if (chirp_log.size() > 64) void'(chirp_log.pop_front());
+          if (chirp.clamped) flags[FlagConfig] = 1;
+          chirp_pos = 0;
+          phase_hold = chirp.pcode;
+          e.chirp_start = 1;
+          e.frame_start = (chirp_number == 0);
+        end
+        k = chirp_pos - chirp.idle_len;
+
+        // Ramp word
+        if (k <= 0) begin
+          fcw = chirp.start_word;
+          fcw_prev = fcw;
+        end else if (k < chirp.ramp_len) begin
+          fcw = sat(fcw_prev + chirp.slope);
+          fcw_prev = fcw;
+        end else if (k == chirp.ramp_len) begin
+          fcw = sat(fcw_prev + chirp.slope);
+          ret_value = fcw;
+        end else begin
+          if (chirp.next_start >= ret_value) begin
+            if (chirp.next_start - ret_value <= chirp.ret_step) ret_value = chirp.next_start;
+            else ret_value = ret_value + chirp.ret_step;
+          end else begin
+            if (ret_value - chirp.next_start <= chirp.ret_step) ret_value = chirp.next_start;
+            else ret_value = ret_value - chirp.ret_step;
+          end
+          fcw = ret_value;
+        end
+
+        // Predistortion
+        corr = fcw;
+        if (chirp.pd_en && k >= -longint'(frame.advance) &&
+            k < chirp.ramp_len - longint'(frame.advance))
+          corr = sat(fcw + (correction(chirp, k + frame.advance) << PdLsb));
+
+        // Events
+        e.in_frame = 1;
+        if (k >= 0 && k < chirp.ramp_len) begin
+          e.tx_en = chirp.tx_mask;
+          e.adc_valid = (k >= chirp.adc_start) && (k < chirp.adc_start + chirp.adc_len);
+        end
+        fcw_hold = fcw;
+
+        // Close the chirp and the frame
+        chirp_pos++;
+        if (chirp_pos == chirp.length()) begin
+          if (chirp.last) begin
+            lead_running = 0;
+            out_busy_end = lead + LeadD;
+            lead_end = lead;
+            if (commit_pending) begin
+              commit_apply_lead = lead + CommitGap + 1;
+              commit_end_lead   = lead;
+            end
+            apply_swaps();
+            if (active_count[15:0] != 0 && frames_this_arm >= active_count[15:0])
+              arm_clear_cycle = out_busy_end + 1;
+          end
+          chirp = null;
+          chirp_number++;
+        end
+        last_activity = lead;
+      end else begin
+        fcw  = fcw_hold;
+        corr = fcw;
+      end
+
+      e.fcw = fcw;
+      e.corrected = corr;
+      e.tx_phase = phase_hold;
+      e.modulus = modulate(corr);
+      ring[lead%RingSize] = e;
+    endfunction
+
+    // Interpolated table correction at window cycle w
+    function longint correction(imf_chirp_txn c, longint w);
+      bit [31:0] x;
+      int unsigned i;
+      int unsigned i1;
+      longint f;
+      longint t0;
+      longint t1;
+      longint d;
+      x  = 32'(w * c.pd_step);
+      i  = x[31:24];
+      f  = longint'(x[23:14]);
+      i1 = (i == PdEntries - 1) ? i : i + 1;
+      if (!pd_known[c.pd_bank][c.profile][i] || !pd_known[c.pd_bank][c.profile][i1]) begin
+        pd_unknown_reads++;
+        if (pd_unknown_reads <= 4)
+          notes.push_back(
+              $sformatf(
+              "model: unwritten table entry bank %0d profile %0d index %0d", c.pd_bank, c.profile, i
+              ));
+      end
+      t0 = longint'(pd_table[c.pd_bank][c.profile][i]);
+      t1 = longint'(pd_table[c.pd_bank][c.profile][i1]);
+      d  = t1 - t0;
+      return t0 + ((d * f) >>> PdInterpW);
+    endfunction
+
+    // One MASH 1-1-1 step
+    function int unsigned modulate(longint corrected);
+      longint u;
+      longint n;
+      longint frac;
+      int carry1;
+      int carry2;
+      int carry3;
+      int y;
+      int dither;
+      longint m;
+      longint sum;
+      u = corrected >>> SubW;
+      n = u >>> FracW;
+      frac = u & ((longint'(1) << FracW) - 1);
+
+      if (seed_load) begin
+        lfsr = seed_value;
+        seed_load = 0;
+      end
+      dither = mash_ctrl[0] ? int'(lfsr[0]) : 0;
+      lfsr = {lfsr[21:0], lfsr[22] ^ lfsr[17]};
+
+      sum = acc1 + frac;
+      carry1 = int'(sum >>> FracW);
+      acc1 = sum & ((longint'(1) << FracW) - 1);
+      sum = acc2 + acc1 + dither;
+      carry2 = int'(sum >>> FracW);
+      acc2 = sum & ((longint'(1) << FracW) - 1);
+      sum = acc3 + acc2;
+      carry3 = int'(sum >>> FracW);
+      acc3 = sum & ((longint'(1) << FracW) - 1);
+
+      y = carry1 + carry2 - carry2_d1 + carry3 - 2 * carry3_d1 + carry3_d2;
+      carry2_d1 = carry2;
+      carry3_d2 = carry3_d1;
+      carry3_d1 = carry3;
+
+      m = n + y;
+      if (m < longint'(mod_limits[7:0])) m = longint'(mod_limits[7:0]);
+      if (m > longint'(mod_limits[15:8])) m = longint'(mod_limits[15:8]);
+      if (m != n + y) begin
+        flags[FlagModRange] = 1;
+        clamp_events++;
+      end
+      return int'(m);
+    endfunction
+
+    // Expected values of lead cycle L
+    function imf_expect_t lead_expect(longint lead);
+      return ring[lead%RingSize];
+    endfunction
+
+    // Count output-timeline events of output cycle n
+    function void output_cycle(longint cycle);
+      imf_expect_t e;
+      if (cycle < LeadD) return;
+      e = ring[(cycle-LeadD)%RingSize];
+      if (e.chirp_start) begin
+        chirp_starts++;
+        if (e.frame_start) begin
+          frame_starts++;
+          frame_ctr++;
+          chirp_ctr = 0;
+        end
+        chirp_ctr++;
+      end
+    endfunction
+
+    // Next lead cycle at which a chirp of the running frame opens
+    function longint next_chirp_lead();
+      if (frame_pending) return frame.lead_start;
+      if (!lead_running) return -1;
+      if (chirp == null) return last_lead + 1;
+      if (chirp.last) return -1;
+      return chirp.lead_start + chirp.length();
+    endfunction
+
+    // Apply a completed bus transfer and predict its response
+    function void apb_access(input bit write, input bit [15:0] paddr, input bit [31:0] wdata,
+                             input bit [3:0] strb, input longint clk, input longint cycle,
+                             output bit err, output bit [31:0] rdata, output bit [31:0] rmask);
+      bit [15:0] addr;
+      bit [31:0] bytes;
+      bit quiet;
+      addr = {paddr[15:2], 2'b00};
+      bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      err = 0;
+      rdata = '0;
+      rmask = '1;
+      quiet = !out_busy(cycle) && (cycle > out_busy_end + 16);
+      current_clk = clk;
+
+      // An idle commit with a known delay applies after its clock
+      if (commit_pending && idle_apply_clk >= 0 && clk > idle_apply_clk) begin
+        idle_apply_clk = -1;
+        apply_commit();
+      end
+
+      if (addr < 16'h0100) begin
+        case (addr)
+          RegId: begin
+            err   = write;
+            rdata = IdValue;
+          end
+          RegCtrl: begin
+            if (write) write_ctrl(wdata, bytes, clk, cycle);
+            rdata = {28'd0, 1'b0, commit_pending, sync_src, arm};
+            if (clk_near_commit()) rmask[2] = 0;
+          end
+          RegStatus: begin
+            err = write;
+            rdata = {
+              25'd0,
+              1'b0,
+              config_valid,
+              commit_pending,
+              out_busy(cycle),
+              lead_busy(),
+              arm && !out_busy(cycle),
+              arm
+            };
+            rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
+            if (clk_near_commit()) rmask = rmask & ~32'h30;
+            if (cal_touched) rmask[6] = 0;
+          end
+          RegFlags: begin
+            if (write) flags = flags & ~(wdata[7:0] & bytes[7:0]);
+            rdata = {24'd0, flags};
+            rmask = quiet ? 32'h0000_00FF : 32'hFFFF_FF00;
+            if (cal_touched) rmask[7:4] = 0;
+          end
+          RegIrqEn: begin
+            if (write) irq_en = merge(irq_en, wdata, bytes, 32'hFF);
+            rdata = irq_en;
+          end
+          RegFrameRange: begin
+            err = write && commit_pending;
+            if (write && !err) shadow_range = merge(shadow_range, wdata, bytes, 32'hFFFF);
+            rdata = shadow_range;
+          end
+          RegFrameLoops: begin
+            err = write && commit_pending;
+            if (write && !err) shadow_loops = merge(shadow_loops, wdata, bytes, 32'hFFFF);
+            rdata = shadow_loops;
+          end
+          RegFrameCount: begin
+            err = write && commit_pending;
+            if (write && !err) shadow_count = merge(shadow_count, wdata, bytes, 32'hFFFF);
+            rdata = shadow_count;
+          end
+          RegFrameCtr: begin
+            err   = write;
+            rdata = 32'(frame_ctr);
+            if (!quiet) rmask = '0;
+          end
+          RegChirpCtr: begin
+            err   = write;
+            rdata = 32'(chirp_ctr);
+            if (!quiet) rmask = '0;
+          end
+          RegPark: begin
+            begin
+              if (write) park = merge(park, wdata, bytes, 32'h7FFF_FFFF);
+              rdata = park;
+            end
+            if (write && !lead_running) fcw_hold = longint'(park[30:0]) << SubW;
+          end
+          RegMashCtrl: begin
+            if (write) mash_ctrl = merge(mash_ctrl, wdata, bytes, 32'h1);
+            rdata = mash_ctrl;
+          end
+          RegMashSeed: begin
+            begin
+              if (write) mash_seed = merge(mash_seed, wdata, bytes, 32'h007F_FFFF);
+              rdata = mash_seed;
+            end
+            if (write) begin
+              seed_load  = 1;
+              seed_value = (mash_seed[22:0] == 0) ? 23'd1 : mash_seed[22:0];
+            end
+          end
+          RegModLimits: begin
+            if (write) mod_limits = merge(mod_limits, wdata, bytes, 32'hFFFF);
+            rdata = mod_limits;
+          end
+          RegCalCtrl: begin
+            begin
+              if (write) cal_ctrl = merge(cal_ctrl, wdata, bytes, 32'h00FF_0F73);
+              rdata = cal_ctrl;
+            end
+            if (cal_ctrl[0]) cal_touched = 1;
+          end
+          RegCalAdvance: begin
+            err = write && commit_pending;
+            if (write && !err) shadow_advance = merge(shadow_advance, wdata, bytes, 32'h3F);
+            rdata = shadow_advance;
+          end
+          RegCalScale: begin
+            if (write) cal_scale = merge(cal_scale, wdata, bytes, 32'hFFFF);
+            rdata = cal_scale;
+          end
+          RegCalBeatNom: begin
+            if (write) cal_beat_nom = merge(cal_beat_nom, wdata, bytes, 32'hFFFF_FFFF);
+            rdata = cal_beat_nom;
+          end
+          RegCalConvThr: begin
+            if (write) cal_conv_thr = merge(cal_conv_thr, wdata, bytes, 32'h3_FFFF);
+            rdata = cal_conv_thr;
+          end
+          RegCalMinSamples: begin
+            if (write) cal_min_samples = merge(cal_min_samples, wdata, bytes, 32'hFFFF);
+            rdata = cal_min_samples;
+          end
+          RegCalStatus, RegCalRms, RegCalMean, RegCalPasses: begin
+            err = write;
+            if (cal_touched) rmask = '0;
+          end
+          RegMonCfg: begin
+            if (write) mon_cfg = merge(mon_cfg, wdata, bytes, 32'hFF_FFFF);
+            rdata = mon_cfg;
+          end
+          RegMonLatency: begin
+            if (write) mon_latency = merge(mon_latency, wdata, bytes, 32'hFF);
+            rdata = mon_latency;
+          end
+          RegPdSwap: begin
+            if (write) swap_request(wdata[7:0] & bytes[7:0], err);
+          end
+          RegPdStatus: begin
+            err   = write;
+            rdata = {16'd0, pd_pend, pd_sel};
+            if (cal_touched || lead_running) rmask = '0;
+          end
+          default: err = 1;
+        endcase
+      end else if (addr < 16'h0200) begin
+        // Shadow profiles
+        int unsigned p;
+        int unsigned w;
+        p = (addr - WinProfShadow) / ProfStride;
+        w = ((addr - WinProfShadow) % ProfStride) / 4;
+        begin
+          err = write && commit_pending;
+          if (write && !err)
+            shadow_prof[p][w] = merge(shadow_prof[p][w], wdata, bytes, prof_mask(w));
+          rdata = shadow_prof[p][w];
+        end
+      end else if (addr < 16'h0300) begin
+        int unsigned p;
+        int unsigned w;
+        p = (addr - WinProfActive) / ProfStride;
+        w = ((addr - WinProfActive) % ProfStride) / 4;
+        err = write;
+        rdata = active_prof[p][w];
+        if (clk_near_commit()) rmask = '0;
+      end else if (addr >= WinChirp && addr < WinChirp + NumChirps * ChirpStride) begin
+        chirp_access(write, addr, wdata, strb, err, rdata, rmask);
+      end else if (addr >= WinPcode && addr < WinPcode + NumPcodes * PcodeStride) begin
+        pcode_access(write, addr, wdata, strb, err, rdata, rmask);
+      end else if (addr >= WinPd && addr < WinPd + 2 * PdRamDepth * 4) begin
+        pd_access(write, addr, wdata, strb, err, rdata, rmask);
+      end else begin
+        err = 1;
+      end
+
+      if (err || write) begin
+        rdata = '0;
+        rmask = '1;
+      end
+    endfunction
+
+    function bit [31:0] prof_mask(int unsigned w);
+      case (w)
+        0: return 32'h7FFF_FFFF;
+        3: return 32'h0000_FFFF;
+        6: return 32'h0001_FFFF;
+        default: return 32'hFFFF_FFFF;
+      endcase
+    endfunction
+
+    // Merge a write under byte strobes
+    function bit [31:0] merge(bit [31:0] old, bit [31:0] wdata, bit [31:0] bytes, bit [31:0] mask);
+      return ((old & ~bytes) | (wdata & bytes)) & mask;
+    endfunction
+
+    function void write_ctrl(bit [31:0] wdata, bit [31:0] bytes, longint clk, longint cycle);
+      bit new_arm;
+      if (!bytes[0]) return;
+      sync_src = wdata[1];
+      new_arm  = wdata[0];
+      if (wdata[2]) begin
+        if (!commit_pending) last_commit_clk = clk;
+        commit_pending = 1;
+        if (new_arm && !arm) arm_after_commit = 1;
+        if (!lead_busy() && idle_apply_delay >= 0) begin
+          if (idle_apply_clk < 0) idle_apply_clk = clk + idle_apply_delay;
+        end else if (!lead_busy() && last_lead < lead_end + CommitGap) begin
+          commit_apply_lead = lead_end + CommitGap + 1;
+          commit_end_lead   = lead_end;
+        end else if (!lead_busy()) begin
+          apply_commit();
+        end
+      end else if (new_arm && !config_valid) begin
+        flags[FlagConfig] = 1;
+      end else if (new_arm) begin
+        set_arm();
+      end
+      if (!new_arm) begin
+        arm = 0;
+        arm_after_commit = 0;
+        arm_clear_cycle = -1;
+      end
+      if (wdata[3] && sync_src) sync_event(cycle);
+    endfunction
+
+    function void swap_request(bit [7:0] mask, output bit err);
+      err = 0;
+      for (int p = 0; p < NumProfiles; p++) if (mask[p] && cal_owns(p)) err = 1;
+      if (err) return;
+      for (int p = 0; p < NumProfiles; p++) begin
+        if (!mask[p]) continue;
+        if (pd_pend[p]) flags[FlagSwapColl] = 1;
+        pd_pend[p] = 1;
+      end
+      if (!lead_running) apply_swaps();
+    endfunction
+
+    function void chirp_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                               input bit [3:0] strb, output bit err, output bit [31:0] rdata,
+                               output bit [31:0] rmask);
+      int unsigned j;
+      int unsigned w;
+      bit shadow;
+      j = (addr - WinChirp) / ChirpStride;
+      w = ((addr - WinChirp) % ChirpStride) / 4;
+      shadow = !table_active;
+      err = 0;
+      rmask = '1;
+      if (write) begin
+        if (strb != 4'hF || commit_pending) begin
+          err = 1;
+          return;
+        end
+        if (w == 0) chirp_stage = wdata;
+        else begin
+          chirp_ram[shadow][j]   = {29'd0, wdata[2:0], chirp_stage};
+          chirp_known[shadow][j] = 1;
+        end
+        rdata = '0;
+        return;
+      end
+      rdata = (w == 0) ? chirp_ram[shadow][j][31:0] : {29'd0, chirp_ram[shadow][j][34:32]};
+      if (!chirp_known[shadow][j] || clk_near_commit()) rmask = '0;
+    endfunction
+
+    function void pcode_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                               input bit [3:0] strb, output bit err, output bit [31:0] rdata,
+                               output bit [31:0] rmask);
+      int unsigned j;
+      int unsigned w;
+      bit shadow;
+      j = (addr - WinPcode) / PcodeStride;
+      w = ((addr - WinPcode) % PcodeStride) / 4;
+      shadow = !table_active;
+      err = 0;
+      rmask = '1;
+      if (write) begin
+        if (strb != 4'hF || commit_pending) begin
+          err = 1;
+          return;
+        end
+        if (w < 3) pcode_stage[w] = wdata;
+        else begin
+          pcode_ram[shadow][j]   = {wdata, pcode_stage[2], pcode_stage[1], pcode_stage[0]};
+          pcode_known[shadow][j] = 1;
+        end
+        rdata = '0;
+        return;
+      end
+      rdata = pcode_ram[shadow][j][32*w+:32];
+      if (!pcode_known[shadow][j] || clk_near_commit()) rmask = '0;
+    endfunction
+
+    function void pd_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                            input bit [3:0] strb, output bit err, output bit [31:0] rdata,
+                            output bit [31:0] rmask);
+      int unsigned index;
+      bit bank;
+      int unsigned p;
+      int unsigned i;
+      index = (addr - WinPd) / 4;
+      bank = index[11];
+      p = index[10:8];
+      i = index[7:0];
+      err = 0;
+      rmask = '1;
+      if (write) begin
+        if (strb != 4'hF || pd_sel[p] == bank || pd_pend[p] || cal_owns(p)) begin
+          err = 1;
+          return;
+        end
+        pd_table[bank][p][i] = int'($signed(wdata[PdW-1:0]));
+        pd_known[bank][p][i] = 1;
+        rdata = '0;
+        return;
+      end
+      rdata = 32'(pd_table[bank][p][i]);
+      if (!pd_known[bank][p][i] || cal_touched) rmask = '0;
+    endfunction
+
+    // The apply clock of an idle commit is known only when a test has measured it
+    function bit clk_near_commit();
+      return idle_apply_delay < 0 && ((current_clk - last_commit_clk) < 40 ||
+          (last_lead >= commit_end_lead && last_lead <= commit_end_lead + CommitSlack));
+    endfunction
+
+    // Registers that act from the lead cycle of the PFD edge at or after the completing edge
+    function bit is_timed_reg(bit [15:0] paddr);
+      return {paddr[15:2], 2'b00} inside {RegPark, RegMashCtrl, RegMashSeed, RegModLimits};
+    endfunction
+
+  endclass
+
+endpackage
