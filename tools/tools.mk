@@ -134,7 +134,7 @@ coverage:
 	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) $(TEST_LISTS)
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat \
-	  $(wildcard $(COV_DIR)/runs/*/coverage.dat)
+	  $(COV_DIR)/runs/*/coverage.dat
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info \
 	  $(COV_DIR)/merged.dat
 	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
