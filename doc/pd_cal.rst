@@ -102,7 +102,7 @@ Calibration pipeline
 --------------------
 
 ``imf_cal_acc`` takes one accepted monitor sample per clock at most and has
-seven register stages.
+eight register stages.
 
 .. list-table::
    :header-rows: 1
@@ -116,20 +116,30 @@ seven register stages.
    * - 2
      - partial products of P x ``CAL_SCALE``, position x summed
    * - 3
-     - e = floor(P x scale / 2^16), node i and the range test
+     - e = floor(P x scale / 2^16), node i, fraction f = x[23:14] and the
+       range test
    * - 4
      - e saturated to 20 bits
    * - 5
      - partial products of e x ``pd_step`` and of e^2
    * - 6
-     - w = floor(e x step / 2^22), e^2 summed
+     - w = floor(e x step / 2^21), e^2 summed, 2^10 - f
+   * - 7
+     - partial products of w x (2^10 - f) and w x f, binned samples only
    * - then
-     - square sum, counts and slope sum, and four accumulator RAM accesses:
-       read G[i], read G[i+1], write G[i], write G[i+1]
+     - square sum, counts and slope sum; node weights summed and cut to
+       floor(w x (2^10 - f) / 2^10) and floor(w x f / 2^10); four
+       accumulator RAM accesses: read G[i], read G[i+1], write G[i], write
+       G[i+1]
 
-Each multiply stage holds products of at most 20 x 17 bits. A node whose
-valid bit is clear reads as zero, and the valid bits clear in one clock when
-a pass starts.
+Each multiply stage holds products of at most 20 x 17 bits. Stage 7 splits
+the 32-bit w at bit 16 and multiplies each half by the 11-bit weight, so each
+of its four products is 16 x 11 bits. The registers that start the accumulator
+access add the halves, one 28-bit add, and drop the 10 fraction bits, which
+rounds down for either sign. The weight of G[i+1] replaces that of G[i] once
+G[i] has been read. A sample with f = 0 still writes G[i+1], with a weight of
+zero. A node whose valid bit is clear reads as zero, and the valid bits clear
+in one clock when a pass starts.
 
 The monitor hands every sample over exactly 27 clocks after the clock in
 which it arrived, with the output record of that clock. ``imf_cal`` delays
@@ -160,8 +170,8 @@ steps.
 
 With the table RAMs free the update takes 256 clocks plus about 6 clocks of
 pipeline. From the clock in which the ramp of the K-th chirp ends in the
-output record to the swap request, the engine then takes 367 clocks: 27 of
-event delay, 1 of drain, 49 of division, 25 of root, 1 of decision, 263 of
+output record to the swap request, the engine then takes 368 clocks: 27 of
+event delay, 2 of drain, 49 of division, 25 of root, 1 of decision, 263 of
 update and 1 to register the request. In the recipe the next chirp of the lead
 timeline starts 456 clocks after that ramp end, so the swap applies at it. When another profile's window holds the RAM of the shadow or active
 bank, predistortion takes two slots in three, so by count the update takes about 770

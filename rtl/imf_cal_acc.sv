@@ -37,7 +37,12 @@ module imf_cal_acc
   localparam int unsigned WideW = ErrW + PdStepW + 1;
   localparam int unsigned MagW2 = ErrW - 1;
   localparam int unsigned SqW = 2 * MagW2;
-  localparam int unsigned WeightShift = 22;
+  localparam int unsigned WeightShift = 21;
+  localparam int unsigned FracOneW = PdInterpW + 1;
+  localparam int unsigned BotW = HalfW + FracOneW;
+  localparam int unsigned TopW = HalfW + FracOneW + 1;
+  localparam int unsigned NodeWideW = TopW + HalfW;
+  localparam logic [FracOneW-1:0] FracOne = FracOneW'(1) << PdInterpW;
   localparam logic [PosW-1:0] PosLimit = PosW'(PdEntries - 1) << PdPosFracW;
   localparam logic signed [ErrW-1:0] ErrMax = {1'b0, {(ErrW - 1) {1'b1}}};
   localparam logic signed [ErrW-1:0] ErrMin = -ErrMax;
@@ -92,6 +97,7 @@ module imf_cal_acc
   logic signed [      SlopeErrW-1:0] s3_slope_q;
   logic signed [        CalAccW-1:0] s3_err_q;
   logic        [         PdIdxW-1:0] s3_index_q;
+  logic        [      PdInterpW-1:0] s3_frac_q;
 
   // Stage 4, saturated error
   logic                              s4_valid_q;
@@ -102,6 +108,7 @@ module imf_cal_acc
   logic signed [      SlopeErrW-1:0] s4_slope_q;
   logic signed [           ErrW-1:0] s4_err_q;
   logic        [         PdIdxW-1:0] s4_index_q;
+  logic        [      PdInterpW-1:0] s4_frac_q;
 
   // Stage 5, weight and square partials
   logic        [          MagW2-1:0] err_mag;
@@ -112,6 +119,7 @@ module imf_cal_acc
   logic                              s5_nonneg_q;
   logic signed [      SlopeErrW-1:0] s5_slope_q;
   logic        [         PdIdxW-1:0] s5_index_q;
+  logic        [      PdInterpW-1:0] s5_frac_q;
   logic signed [       ErrW+HalfW:0] s5_weight_low_q;
   logic signed [       ErrW+HalfW:0] s5_weight_high_q;
   logic        [        2*HalfW-1:0] s5_sq_low_q;
@@ -127,8 +135,22 @@ module imf_cal_acc
   logic                              s6_nonneg_q;
   logic signed [      SlopeErrW-1:0] s6_slope_q;
   logic        [         PdIdxW-1:0] s6_index_q;
+  logic        [       FracOneW-1:0] s6_frac_low_q;
+  logic        [       FracOneW-1:0] s6_frac_high_q;
   logic signed [        CalAccW-1:0] s6_weight_q;
   logic        [            SqW-1:0] s6_sq_q;
+
+  // Stage 7, node weight partials
+  logic                              s7_bin_q;
+  logic        [         PdIdxW-1:0] s7_index_q;
+  logic        [           BotW-1:0] s7_low_bot_q;
+  logic signed [           TopW-1:0] s7_low_top_q;
+  logic        [           BotW-1:0] s7_high_bot_q;
+  logic signed [           TopW-1:0] s7_high_top_q;
+  logic signed [      NodeWideW-1:0] low_wide;
+  logic signed [      NodeWideW-1:0] high_wide;
+  logic signed [        CalAccW-1:0] weight_low;
+  logic signed [        CalAccW-1:0] weight_high;
 
   // Sums
   logic        [           SqSumW:0] sq_sum_next;
@@ -141,6 +163,7 @@ module imf_cal_acc
   rmw_e                              rmw_q;
   logic        [         PdIdxW-1:0] rmw_index_q;
   logic signed [        CalAccW-1:0] rmw_weight_q;
+  logic signed [        CalAccW-1:0] rmw_weight_high_q;
   logic signed [        CalAccW-1:0] rmw_sum_q;
   logic        [      PdEntries-1:0] node_valid_q;
   logic                              read_valid_q;
@@ -156,7 +179,9 @@ module imf_cal_acc
   // Keep the fields and product bits that binning does not use
   logic                              unused_bits;
   assign unused_bits = ^{mon_i.ended, mon_i.phase, mon_i.mag, mon_i.profile, mon_i.chirp,
-                         err_wide[CalScaleW-1:0], weight_wide[WeightShift-1:0]};
+                         err_wide[CalScaleW-1:0], weight_wide[WeightShift-1:0],
+                         low_wide[NodeWideW-1:CalAccW+PdInterpW], low_wide[PdInterpW-1:0],
+                         high_wide[NodeWideW-1:CalAccW+PdInterpW], high_wide[PdInterpW-1:0]};
 
   // Capture accepted samples with their measured index
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,6 +278,7 @@ module imf_cal_acc
       s3_slope_q   <= '0;
       s3_err_q     <= '0;
       s3_index_q   <= '0;
+      s3_frac_q    <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
@@ -263,6 +289,7 @@ module imf_cal_acc
         s3_slope_q   <= s2_slope_q;
         s3_err_q     <= err_wide[ScaleProdW-1:CalScaleW];
         s3_index_q   <= s2_pos_q[PdPosFracW+:PdIdxW];
+        s3_frac_q    <= s2_pos_q[PdPosFracW-1-:PdInterpW];
         if (s2_pos_q >= PosLimit) begin
           s3_binned_q <= 1'b0;
         end
@@ -281,6 +308,7 @@ module imf_cal_acc
       s4_slope_q   <= '0;
       s4_err_q     <= '0;
       s4_index_q   <= '0;
+      s4_frac_q    <= '0;
     end else begin
       s4_valid_q <= s3_valid_q;
       if (s3_valid_q) begin
@@ -290,6 +318,7 @@ module imf_cal_acc
         s4_nonneg_q  <= s3_nonneg_q;
         s4_slope_q   <= s3_slope_q;
         s4_index_q   <= s3_index_q;
+        s4_frac_q    <= s3_frac_q;
         if (s3_err_q > CalAccW'(ErrMax)) begin
           s4_err_q <= ErrMax;
         end else if (s3_err_q < CalAccW'(ErrMin)) begin
@@ -313,6 +342,7 @@ module imf_cal_acc
       s5_nonneg_q      <= 1'b0;
       s5_slope_q       <= '0;
       s5_index_q       <= '0;
+      s5_frac_q        <= '0;
       s5_weight_low_q  <= '0;
       s5_weight_high_q <= '0;
       s5_sq_low_q      <= '0;
@@ -327,6 +357,7 @@ module imf_cal_acc
         s5_nonneg_q <= s4_nonneg_q;
         s5_slope_q <= s4_slope_q;
         s5_index_q <= s4_index_q;
+        s5_frac_q <= s4_frac_q;
         s5_weight_low_q <= s4_err_q * $signed({1'b0, step_i[HalfW-1:0]});
         s5_weight_high_q <= s4_err_q * $signed({1'b0, step_i[PdStepW-1:HalfW]});
         s5_sq_low_q <= err_mag[HalfW-1:0] * err_mag[HalfW-1:0];
@@ -336,34 +367,68 @@ module imf_cal_acc
     end
   end
 
-  // Sum the partials, w = floor(e * step / 2^22)
+  // Sum the partials, w = floor(e * step / 2^21)
   assign weight_wide = WideW'(s5_weight_low_q) + (WideW'(s5_weight_high_q) <<< HalfW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s6_valid_q   <= 1'b0;
-      s6_adc_q     <= 1'b0;
-      s6_counted_q <= 1'b0;
-      s6_binned_q  <= 1'b0;
-      s6_nonneg_q  <= 1'b0;
-      s6_slope_q   <= '0;
-      s6_index_q   <= '0;
-      s6_weight_q  <= '0;
-      s6_sq_q      <= '0;
+      s6_valid_q     <= 1'b0;
+      s6_adc_q       <= 1'b0;
+      s6_counted_q   <= 1'b0;
+      s6_binned_q    <= 1'b0;
+      s6_nonneg_q    <= 1'b0;
+      s6_slope_q     <= '0;
+      s6_index_q     <= '0;
+      s6_frac_low_q  <= '0;
+      s6_frac_high_q <= '0;
+      s6_weight_q    <= '0;
+      s6_sq_q        <= '0;
     end else begin
       s6_valid_q <= s5_valid_q;
       if (s5_valid_q) begin
-        s6_adc_q     <= s5_adc_q;
-        s6_counted_q <= s5_counted_q;
-        s6_binned_q  <= s5_binned_q;
-        s6_nonneg_q  <= s5_nonneg_q;
-        s6_slope_q   <= s5_slope_q;
-        s6_index_q   <= s5_index_q;
-        s6_weight_q  <= CalAccW'($signed(weight_wide[WideW-1:WeightShift]));
-        s6_sq_q      <= SqW'(s5_sq_low_q) + s5_sq_mid_q + s5_sq_high_q;
+        s6_adc_q       <= s5_adc_q;
+        s6_counted_q   <= s5_counted_q;
+        s6_binned_q    <= s5_binned_q;
+        s6_nonneg_q    <= s5_nonneg_q;
+        s6_slope_q     <= s5_slope_q;
+        s6_index_q     <= s5_index_q;
+        s6_frac_low_q  <= FracOne - FracOneW'(s5_frac_q);
+        s6_frac_high_q <= FracOneW'(s5_frac_q);
+        s6_weight_q    <= weight_wide[WeightShift+:CalAccW];
+        s6_sq_q        <= SqW'(s5_sq_low_q) + s5_sq_mid_q + s5_sq_high_q;
       end
     end
   end
+
+  // Split w x (2^10 - f) and w x f at bit 16 of w
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_bin_q      <= 1'b0;
+      s7_index_q    <= '0;
+      s7_low_bot_q  <= '0;
+      s7_low_top_q  <= '0;
+      s7_high_bot_q <= '0;
+      s7_high_top_q <= '0;
+    end else begin
+      s7_bin_q <= s6_valid_q && s6_counted_q && s6_binned_q;
+      if (s6_valid_q && s6_counted_q && s6_binned_q) begin
+        s7_index_q    <= s6_index_q;
+        s7_low_bot_q  <= s6_weight_q[HalfW-1:0] * s6_frac_low_q;
+        s7_low_top_q  <= $signed(s6_weight_q[CalAccW-1:HalfW]) * $signed({1'b0, s6_frac_low_q});
+        s7_high_bot_q <= s6_weight_q[HalfW-1:0] * s6_frac_high_q;
+        s7_high_top_q <= $signed(s6_weight_q[CalAccW-1:HalfW]) * $signed({1'b0, s6_frac_high_q});
+      end
+    end
+  end
+
+  // Sum the partials of both node weights
+  // The bottom partials are unsigned, so they extend with zeros.
+  assign low_wide = (NodeWideW'(s7_low_top_q) <<< HalfW) + $signed(NodeWideW'(s7_low_bot_q));
+  assign high_wide = (NodeWideW'(s7_high_top_q) <<< HalfW) + $signed(NodeWideW'(s7_high_bot_q));
+
+  // Drop the 10 fraction bits, which rounds down
+  assign weight_low = low_wide[PdInterpW+:CalAccW];
+  assign weight_high = high_wide[PdInterpW+:CalAccW];
 
   // Add to the pass sums, saturating the square sum
   assign sq_sum_next = {1'b0, sq_sum_q} + (SqSumW + 1)'(s6_sq_q);
@@ -403,12 +468,13 @@ module imf_cal_acc
   // Read, add and write back G[i] and G[i+1]
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rmw_q        <= RmwIdle;
-      rmw_index_q  <= '0;
-      rmw_weight_q <= '0;
-      rmw_sum_q    <= '0;
-      node_valid_q <= '0;
-      read_valid_q <= 1'b0;
+      rmw_q             <= RmwIdle;
+      rmw_index_q       <= '0;
+      rmw_weight_q      <= '0;
+      rmw_weight_high_q <= '0;
+      rmw_sum_q         <= '0;
+      node_valid_q      <= '0;
+      read_valid_q      <= 1'b0;
     end else begin
       read_valid_q <= ram_req && !ram_we && node_valid_q[ram_addr];
       if (ram_req && ram_we) begin
@@ -419,16 +485,18 @@ module imf_cal_acc
       end
       unique case (rmw_q)
         RmwIdle: begin
-          if (s6_valid_q && s6_counted_q && s6_binned_q) begin
-            rmw_q        <= RmwReadLow;
-            rmw_index_q  <= s6_index_q;
-            rmw_weight_q <= s6_weight_q;
+          if (s7_bin_q) begin
+            rmw_q             <= RmwReadLow;
+            rmw_index_q       <= s7_index_q;
+            rmw_weight_q      <= weight_low;
+            rmw_weight_high_q <= weight_high;
           end
         end
         RmwReadLow:   rmw_q <= RmwReadHigh;
         RmwReadHigh: begin
-          rmw_q     <= RmwWriteLow;
-          rmw_sum_q <= node_sum_sat;
+          rmw_q        <= RmwWriteLow;
+          rmw_sum_q    <= node_sum_sat;
+          rmw_weight_q <= rmw_weight_high_q;
         end
         RmwWriteLow: begin
           rmw_q     <= RmwWriteHigh;
@@ -495,9 +563,9 @@ module imf_cal_acc
   assign node_data_o = node_value;
 
   assign busy_o = s0_valid_q | s1_valid_q | s2_valid_q | s3_valid_q | s4_valid_q | s5_valid_q
-      | s6_valid_q | (rmw_q != RmwIdle);
+      | s6_valid_q | s7_bin_q | (rmw_q != RmwIdle);
 
-  `IMF_ASSERT(RmwFreeForSample, s6_valid_q && s6_counted_q && s6_binned_q |-> rmw_q == RmwIdle)
+  `IMF_ASSERT(RmwFreeForSample, s7_bin_q |-> rmw_q == RmwIdle)
   `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
   `IMF_ASSERT(SampleSpacing, sample_i |-> !s0_valid_q)
   `IMF_ASSERT(BinnedNodeInRange, rmw_q != RmwIdle |-> rmw_index_q != PdIdxW'(PdEntries - 1))
