@@ -1,5 +1,10 @@
 // Calibration tests
 
+// Magnitude of a real
+function automatic real abs_real(real value);
+  return (value < 0.0) ? -value : value;
+endfunction
+
 task automatic cal_test_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -945,7 +950,7 @@ task automatic cal_test_advance();
     for (int phase = 0; phase < 4; phase++) begin
       real p;
       p = cal_predict_node(nodes[n], phase, 1, 1, 1'b0);
-      if ($abs(p - real'(values[nodes[n]])) < $abs(best - real'(values[nodes[n]]))) begin
+      if (abs_real(p - real'(values[nodes[n]])) < abs_real(best - real'(values[nodes[n]]))) begin
         best = p;
         wrapped = cal_predict_node(nodes[n], phase, 1, 1, 1'b1);
       end
@@ -954,7 +959,7 @@ task automatic cal_test_advance();
     $display(
         "  node %0d: table %0d, predicted from the plant %.0f, binned by the advanced position %.0f",
         nodes[n], values[nodes[n]], predicted, wrapped);
-    if ($abs(real'(values[nodes[n]]) - predicted) > 0.1 * $abs(predicted) + 150.0)
+    if (abs_real(real'(values[nodes[n]]) - predicted) > 0.1 * abs_real(predicted) + 150.0)
       tb_error($sformatf("node %0d is %0d, predicted %.0f", nodes[n], values[nodes[n]], predicted));
   end
 
@@ -980,7 +985,7 @@ task automatic cal_test_zero_ref();
   $display(
       "ZERO_REF chirp 0 mean %.1f kHz with a +%.1f kHz table, last chirp mean %.1f kHz, rms %.1f kHz",
       cal_chirp_mean[first] / 1e3, 2000.0 * CalTableLsbRfHz / 1e3, mean_end / 1e3, rms_end / 1e3);
-  if ($abs(mean_end) > 50.0e3) tb_error("a constant offset remains after three updates");
+  if (abs_real(mean_end) > 50.0e3) tb_error("a constant offset remains after three updates");
   beat_enable = 1'b0;
 endtask
 
@@ -1028,7 +1033,7 @@ task automatic cal_test_beat_nom_mismatch();
   $display("  CAL_MEAN nominal %.3f, offset %.3f LSB: change %.3f LSB, predicted %.3f LSB",
            real'($signed(mean_nom)) / 256.0, real'($signed(mean_off)) / 256.0, seen_mean,
            predicted_mean);
-  if ($abs(seen_mean - predicted_mean) > 0.01 * $abs(predicted_mean) + 0.02)
+  if (abs_real(seen_mean - predicted_mean) > 0.01 * abs_real(predicted_mean) + 0.02)
     tb_error("CAL_MEAN change differs from the predicted residual");
 
   cal_run_recipe(24, 0, nominal + offset, 8, rms_end, mean_end);
@@ -1041,7 +1046,7 @@ task automatic cal_test_beat_nom_mismatch();
   predicted_slope = real'(offset) / exact_nom * 4.0 * CalRefHz * real'(RecipeSlope) / 4294967296.0;
   $display("BEAT_NOM offset %0d (1/512): learned RF slope error %.1f Hz per cycle, predicted %.1f",
            offset, slope, predicted_slope);
-  if ($abs(slope - predicted_slope) > 0.2 * $abs(predicted_slope))
+  if (abs_real(slope - predicted_slope) > 0.2 * abs_real(predicted_slope))
     tb_error("learned slope error differs from the prediction by more than 20 percent");
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
   beat_enable = 1'b0;

@@ -116,6 +116,11 @@ module imf_mon_tb;
   always @(posedge clk) edge_count++;
 
   // Wrap a real value into [-range/2, range/2)
+  // Magnitude of a real
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   function automatic real wrap(real v, real range);
     return v - range * $floor(v / range + 0.5);
   endfunction
@@ -305,15 +310,15 @@ module imf_mon_tb;
            e.adc,
            e.chirp
            ));
-    if ($abs(real'(out.mag) - e.mag) >= 1.0)
+    if (abs_real(real'(out.mag) - e.mag) >= 1.0)
       fail($sformatf("%s sample: magnitude %0d, exact %.2f", e.what, out.mag, e.mag));
     if (e.mag > 512.0) begin
-      phase_error = $abs(wrap(real'(out.phase) - e.phase, TurnLsb));
+      phase_error = abs_real(wrap(real'(out.phase) - e.phase, TurnLsb));
       if (phase_error > PhaseTolerance)
         fail($sformatf("%s sample: phase %0d, atan2 %.2f", e.what, out.phase, e.phase));
     end
     if (e.accepted && !e.first) begin
-      slope_error = $abs(real'($signed(out.slope_err)) - e.slope);
+      slope_error = abs_real(real'($signed(out.slope_err)) - e.slope);
       if (slope_error > worst_slope) worst_slope = slope_error;
       if (slope_error > SlopeTolerance)
         fail($sformatf(
