@@ -12,7 +12,12 @@ Pipeline
 
 Every stage register updates only at PFD edges, so each stage has one PFD
 cycle per sample. Each 24-bit accumulator add sits alone between two
-registers and gets the full clock. The combine and the clamp run in the two
+registers and gets the full clock: a free-running sum register
+(``add1_q`` to ``add3_q``) takes the add of the stage registers on every
+clock, and the PFD strobe only loads that sum into the stage. The operands
+change only at PFD edges, so the sum is ready one clock after an edge and
+holds until the next one, and the strobe, which arrives late in the clock,
+drives nothing but the load enables. The combine and the clamp run in the two
 clocks that follow the third stage's edge, in free-running registers whose
 inputs change only at PFD edges.
 
@@ -104,16 +109,19 @@ at PFD edge L+8, just before m[L] is presented. At that moment ``mod_q`` holds
 m[L] and ``acc3_q`` holds a3[L]. Delay lines that exist only in simulation
 hold u[L], d[L], d[L-1] and a3[L-1] to a3[L-3]. Further assertions check that
 every carry is known, that y stays within -3 to 4, that the PFD strobe is
-never closer than three clocks, and that a loaded seed and the LFSR are never
+never closer than three clocks, that the sum registers hold the sums of the
+stage registers at every strobe, and that a loaded seed and the LFSR are never
 zero.
 
 After reset
 -----------
 
 While ``rst_ni`` is low, ``div_mod_o`` is 118, the integer part of the
-``PARK`` reset value, and ``flag_range_o`` is low. The accumulators, carries
-and dither line are zero, the LFSR holds the ``MASH_SEED`` reset value, and
-the input register holds 118 x 2^24 with a zero fraction.
+``PARK`` reset value, and ``flag_range_o`` is low. The accumulators, carries,
+sum registers and dither line are zero, the LFSR holds the ``MASH_SEED`` reset
+value, and the input register holds 118 x 2^24 with a zero fraction. Zero is
+the sum of these reset values, so a strobe in the first clock after reset
+already loads the right sums.
 
 The first PFD edge after reset is lead edge 0. You can model what follows
 like this.

@@ -154,10 +154,13 @@ its three clocks so that each clock holds at most one wide add:
    * - Clock of the PFD cycle
      - Work
    * - 0
-     - previous word plus slope (41 bits), distance to ``next_start``
+     - previous word plus slope (41 bits), distance to ``next_start`` in two
+       halves: the lower 20 bits with their borrow, the upper 21 bits both
+       without and with a borrow
    * - 1
-     - saturate the sum, compare the distance with ``ret_step``, previous word
-       plus and minus ``ret_step``
+     - saturate the sum, join the halves of the distance by the borrow,
+       compare the distance with ``ret_step``, previous word plus and minus
+       ``ret_step``
    * - 2
      - select by phase, loaded at the next PFD edge
 
@@ -185,4 +188,6 @@ Counters
 ``frame_ctr_o`` counts frame starts in the output timeline since reset.
 ``chirp_ctr_o`` is set to 1 at a frame's first chirp start and counts each
 later chirp start. Both change at the PFD edge of the chirp start, together
-with ``chirp_start_o``.
+with ``chirp_start_o``. Each counter's increment is registered on every clock,
+and the chirp start at the PFD strobe only loads it, so the late strobe drives
+no carry chain.
