@@ -92,6 +92,12 @@ it, against the record on its inputs there.
 A calibration request belongs to the cycle of the record on the inputs when
 it is taken, so it applies at the next slot 0 with ``chirp_start``.
 
+A swap still pending when the lead frame ends, such as the engine's request
+after the last chirp's ramp, applies in the first clock whose record has
+``in_frame`` low. It is a second swap after the one applied at that chirp's
+start, not a second swap at one boundary, so the one-swap-per-chirp check
+counts only swaps inside the frame.
+
 The bus is refused, with nothing changed, for a write to an active bank, a
 write while ``pend[p]`` is set, a write to either bank of the profile owned by
 calibration and a swap whose mask includes that profile. Reads are always

@@ -537,8 +537,11 @@ module imf_pd
     `IMF_ASSERT(PdReadsActiveBank, pd_use[b] && slot1_q |-> sel_q[a_prof_q] == b[0])
   end
 
-  `IMF_ASSERT(OneSwapPerChirp,
-              !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
+  // A swap left pending by the last chirp applies once the frame has ended, so only swaps inside
+  // the frame count against that chirp
+  `IMF_ASSERT(
+      OneSwapPerChirp,
+      rec_i.in_frame && !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
   `IMF_ASSERT(ChirpStartSkipsUndecided, chirp_apply |-> !(|(swap_apply & ~ready_q)))
   `IMF_ASSERT(ReadyOnlyWhenPending, !(|(ready_q & ~pend_q)))
   `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
