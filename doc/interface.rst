@@ -413,7 +413,10 @@ with the weights of the linear interpolation that predistortion applies, so
 every node collects the same total weight whatever the sample phase. With
 equal weights a node would sum 12, 13 or 14 samples of the recipe, and that
 pattern would leave a ripple at the node rate. Summed over a chirp, a node
-collects about 2e, so the gain of a pass is 2 x mu x K. Every G starts each
+collects about 2e, so the gain of a pass is 2 x mu x K. The smoothing in the
+update keeps that gain for slow errors and removes table patterns with a
+period of two or four nodes, which the loop cannot follow and which the
+transient at the ramp start would otherwise build up. Every G starts each
 pass at zero. Accepted samples with ``adc`` set also add e^2 to a square sum and
 one to a count, and every accepted sample with k_m >= 0 adds e_s to a slope
 sum and one to a slope count.
@@ -436,9 +439,16 @@ the K-th chirp's ramp has ended and its samples have been binned:
    the table that was active before the last update, and the engine stops
    until ``CAL_CTRL.en`` is cleared and set again. The result is *diverged*.
 #. Otherwise, unless ``CAL_CTRL.freeze`` is set, every node is written to the
-   shadow bank as T'[i] = sat18(T[i] - round(G[i] / 2^mu)), where
-   round(v / 2^mu) = floor((v + 2^(mu-1)) / 2^mu) for mu > 0 and T is the
-   active bank, and a swap is requested. The result is *updated*.
+   shadow bank as
+
+     U[i] = sat18(T[i] - round(G[i] / 2^mu))
+
+     T'[i] = floor((U[i-2] + 2 U[i-1] + 2 U[i] + 2 U[i+1] + U[i+2] + 4) / 8)
+
+   where round(v / 2^mu) = floor((v + 2^(mu-1)) / 2^mu) for mu > 0, T is the
+   active bank, and U is mirrored about the end nodes: U[-1] = U[1],
+   U[-2] = U[2], U[256] = U[254] and U[257] = U[253]. A swap is requested.
+   The result is *updated*.
 #. The previous rms is set to rms. The previous-valid bit is set if the pass
    ended in an update swap and cleared otherwise (a frozen pass clears it).
 
