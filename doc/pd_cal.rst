@@ -167,21 +167,46 @@ steps.
    square root digit by digit (24 clocks).
 #. Set the converged flag, or detect divergence, request the rollback swap and
    stop.
-#. Unless frozen, read T from the active bank and G, compute
-   T' = sat18(T - round(G / 2^mu)) in three stages and write T' to the shadow
-   bank. A queue of eight entries decouples the reads from the writes, so one
-   node moves per clock when the slots are free.
+#. Unless frozen, read T from the active bank and G, form
+   U = sat18(T - round(G / 2^mu)) in three stages, smooth U over five nodes
+   with the weights 1 2 2 2 1 in three more and write T' = floor((sum + 4) / 8)
+   to the shadow bank. A queue of 16 entries decouples the reads from the
+   writes, so one node moves per clock when the slots are free.
 #. Request the swap and wait for it to apply before the next pass counts
    chirps.
 
-With the table RAMs free the update takes 256 clocks plus about 6 clocks of
-pipeline. From the clock in which the ramp of the K-th chirp ends in the
-output record to the swap request, the engine then takes 368 clocks: 27 of
-event delay, 2 of drain, 49 of division, 25 of root, 1 of decision, 263 of
+The values U stream through a window of five 18-bit registers. Node i leaves
+it once U[i + 2] has arrived. At the ends the window repeats U[1] and U[2] for
+nodes -1 and -2, and U[254] and U[253] for nodes 256 and 257, so the last two
+nodes leave on two shifts without input after U[255]. The rounding half, 4, is
+added with the centre tap. A weighted mean of 18-bit values stays in range, so
+the sum needs no second saturation. The round trip from a table grant to the
+write is about 12 clocks, which the 16 entries of the queue cover.
+
+With the table RAMs free the update takes 256 clocks plus about 13 clocks of
+pipeline and window. From the clock in which the ramp of the K-th chirp ends in
+the output record to the swap request, the engine then takes 374 clocks: 27 of
+event delay, 2 of drain, 49 of division, 25 of root, 1 of decision, 269 of
 update and 1 to register the request. In the recipe the next chirp of the lead
-timeline starts 456 clocks after that ramp end, so the swap applies at it. When another profile's window holds the RAM of the shadow or active
-bank, predistortion takes two slots in three, so by count the update takes about 770
-clocks, inside the limit of 900. A bus access adds one clock.
+timeline starts 456 clocks after that ramp end, so the swap applies at it.
+When another profile's window holds the RAM of the shadow or active bank,
+predistortion takes two slots in three, so by count the update takes about
+790 clocks, inside the limit of 900. A bus access adds one clock.
+
+Why the update smooths
+~~~~~~~~~~~~~~~~~~~~~~
+
+The loop cannot follow the kink at the start of the ramp, and the part of that
+error that a 256-node table can cancel needs large node-to-node steps in the
+first dozen nodes. The plain law learns those steps slowly, at about 3 % a pass
+near a period of two nodes, and while it does, the table rings at 1 to 2 MHz
+into the start of the ADC window. On the recipe the window error then grows
+from about 60 kHz after the first update to about 115 kHz after the fifth.
+The 1 2 2 2 1 window has zeros at periods of two and four nodes (3.2 and
+1.6 MHz at the recipe's node spacing), passes a constant unchanged, and keeps
+the pass gain of 1 at low frequencies, so the first update still removes the
+uncorrected lag. Mirroring about the end nodes keeps their gain at one for a
+constant table.
 
 Widths the specification leaves open
 ------------------------------------

@@ -28,11 +28,15 @@ module imf_cal_upd
   `include "imf_assert.svh"
 
   localparam int unsigned TallyW = PdIdxW + 1;
-  localparam int unsigned Depth = 8;
+  localparam int unsigned Depth = 16;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned OutW = $clog2(Depth + 1);
   localparam int unsigned RoundW = CalAccW + 1;
   localparam int unsigned DiffW = RoundW + 1;
+  localparam int unsigned Taps = 5;
+  localparam int unsigned WinIdxW = PdIdxW + 1;
+  localparam int unsigned SumW = PdW + 3;
+  localparam logic [WinIdxW-1:0] LastIndex = WinIdxW'(PdEntries - 1);
   localparam logic signed [PdW-1:0] TabMax = {1'b0, {(PdW - 1) {1'b1}}};
   localparam logic signed [PdW-1:0] TabMin = {1'b1, {(PdW - 1) {1'b0}}};
 
@@ -63,8 +67,41 @@ module imf_cal_upd
   logic [PdIdxW-1:0] u3_index_q;
   logic signed [PdW-1:0] u3_table_q;
   logic signed [RoundW-1:0] u3_step_q;
-  logic signed [DiffW-1:0] new_wide;
-  logic signed [PdW-1:0] new_sat;
+  logic signed [DiffW-1:0] diff;
+  logic signed [PdW-1:0] diff_sat;
+
+  // Smoothing window, newest first
+  logic signed [Taps-1:0][PdW-1:0] win_q;
+  logic [WinIdxW-1:0] win_index_q;
+  logic [WinIdxW-1:0] win_index_d;
+  logic first_q;
+  logic second_q;
+  logic penult_q;
+  logic last_q;
+  logic win_shift_q;
+  logic win_shift;
+  logic flush;
+  logic [PdIdxW-1:0] centre;
+  logic signed [PdW-1:0] tap_l2;
+  logic signed [PdW-1:0] tap_l1;
+  logic signed [PdW-1:0] tap_r1;
+  logic signed [PdW-1:0] tap_r2;
+
+  // Filter stages
+  logic s1_valid_q;
+  logic [PdIdxW-1:0] s1_index_q;
+  logic signed [PdW:0] s1_outer_q;
+  logic signed [PdW:0] s1_inner_q;
+  logic signed [PdW:0] s1_centre_q;
+  logic s2_valid_q;
+  logic [PdIdxW-1:0] s2_index_q;
+  logic signed [PdW:0] s2_outer_q;
+  logic signed [PdW+1:0] s2_inner_q;
+  logic s3_valid_q;
+  logic [PdIdxW-1:0] s3_index_q;
+  logic signed [SumW-1:0] sum;
+  logic signed [PdW-1:0] s3_node_q;
+  logic unused_round;
 
   // Write queue
   logic [Depth-1:0][PdIdxW-1:0] queue_index_q;
@@ -80,7 +117,7 @@ module imf_cal_upd
   assign rd_req_o = issue;
   assign rd_index_o = read_count_q[PdIdxW-1:0];
   assign pop = wr_req_o && wr_gnt_i;
-  assign push = u3_valid_q;
+  assign push = s3_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,14 +208,107 @@ module imf_cal_upd
     end
   end
 
-  assign new_wide = DiffW'(u3_table_q) - DiffW'(u3_step_q);
+  assign diff = DiffW'(u3_table_q) - DiffW'(u3_step_q);
 
   always_comb begin
-    new_sat = new_wide[PdW-1:0];
-    if (new_wide > DiffW'(TabMax)) begin
-      new_sat = TabMax;
-    end else if (new_wide < DiffW'(TabMin)) begin
-      new_sat = TabMin;
+    diff_sat = diff[PdW-1:0];
+    if (diff > DiffW'(TabMax)) begin
+      diff_sat = TabMax;
+    end else if (diff < DiffW'(TabMin)) begin
+      diff_sat = TabMin;
+    end
+  end
+
+  // Shift each difference into the window, then shift twice more after node 255
+  assign flush = win_shift_q && (win_index_q >= LastIndex) && (win_index_q <= LastIndex + WinIdxW'(1));
+  assign win_shift = u3_valid_q || flush;
+
+  always_comb begin
+    win_index_d = win_index_q;
+    if (u3_valid_q) begin
+      win_index_d = WinIdxW'(u3_index_q);
+    end else if (flush) begin
+      win_index_d = win_index_q + WinIdxW'(1);
+    end
+  end
+
+  // Edge flags of the centre node, registered with the window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q       <= '0;
+      win_index_q <= '0;
+      win_shift_q <= 1'b0;
+      first_q     <= 1'b0;
+      second_q    <= 1'b0;
+      penult_q    <= 1'b0;
+      last_q      <= 1'b0;
+    end else begin
+      win_shift_q <= win_shift && !abort_i && !start_i;
+      win_index_q <= win_index_d;
+      first_q     <= win_index_d == WinIdxW'(2);
+      second_q    <= win_index_d == WinIdxW'(3);
+      penult_q    <= win_index_d == LastIndex + WinIdxW'(1);
+      last_q      <= win_index_d == LastIndex + WinIdxW'(2);
+      if (win_shift) begin
+        win_q <= {win_q[Taps-2:0], diff_sat};
+      end
+    end
+  end
+
+  // Mirror the differences about nodes 0 and 255
+  assign centre = PdIdxW'(win_index_q - WinIdxW'(2));
+
+  always_comb begin
+    tap_l2 = win_q[4];
+    tap_l1 = win_q[3];
+    tap_r1 = win_q[1];
+    tap_r2 = win_q[0];
+    if (first_q) begin
+      tap_l2 = win_q[0];
+      tap_l1 = win_q[1];
+    end else if (second_q) begin
+      tap_l2 = win_q[2];
+    end
+    if (last_q) begin
+      tap_r1 = win_q[3];
+      tap_r2 = win_q[4];
+    end else if (penult_q) begin
+      tap_r2 = win_q[2];
+    end
+  end
+
+  // A mean of nodes in range stays in range, so the sum needs no saturation
+  assign sum = SumW'(s2_outer_q) + (SumW'(s2_inner_q) <<< 1);
+  assign unused_round = ^sum[2:0];
+
+  // Sum with weights 1 2 2 2 1, the rounding half folded into the centre
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s1_index_q  <= '0;
+      s1_outer_q  <= '0;
+      s1_inner_q  <= '0;
+      s1_centre_q <= '0;
+      s2_valid_q  <= 1'b0;
+      s2_index_q  <= '0;
+      s2_outer_q  <= '0;
+      s2_inner_q  <= '0;
+      s3_valid_q  <= 1'b0;
+      s3_index_q  <= '0;
+      s3_node_q   <= '0;
+    end else begin
+      s1_valid_q  <= win_shift_q && (win_index_q >= WinIdxW'(2)) && !abort_i;
+      s1_index_q  <= centre;
+      s1_outer_q  <= (PdW + 1)'(tap_l2) + (PdW + 1)'(tap_r2);
+      s1_inner_q  <= (PdW + 1)'(tap_l1) + (PdW + 1)'(tap_r1);
+      s1_centre_q <= (PdW + 1)'($signed(win_q[2])) + (PdW + 1)'(2);
+      s2_valid_q  <= s1_valid_q && !abort_i;
+      s2_index_q  <= s1_index_q;
+      s2_outer_q  <= s1_outer_q;
+      s2_inner_q  <= (PdW + 2)'(s1_inner_q) + (PdW + 2)'(s1_centre_q);
+      s3_valid_q  <= s2_valid_q && !abort_i;
+      s3_index_q  <= s2_index_q;
+      s3_node_q   <= sum[SumW-1:3];
     end
   end
 
@@ -196,8 +326,8 @@ module imf_cal_upd
       fill_q <= '0;
     end else begin
       if (push) begin
-        queue_index_q[tail_q] <= u3_index_q;
-        queue_data_q[tail_q]  <= new_sat;
+        queue_index_q[tail_q] <= s3_index_q;
+        queue_data_q[tail_q]  <= s3_node_q;
         tail_q                <= tail_q + PtrW'(1);
       end
       if (pop) begin
