@@ -391,13 +391,19 @@ chirps.
 Running error
 ~~~~~~~~~~~~~
 
-Per chirp the engine keeps a running phase error P. Accepted samples with
-k_m < -advance, taken before the predistortion window opens while the loop is
-settled, set P = 0. Every later accepted sample adds its slope error,
-P = P + e_s. If the chirp has no accepted sample before the window, P starts
-at zero on its first accepted sample. The frequency error in table LSB is
+Per chirp the engine keeps a running phase error P. It is zero at the chirp's
+first accepted sample, and every later accepted sample adds its slope error,
+P = P + e_s. Its zero is the reference R, taken from the accepted samples
+before the predistortion window opens (k_m < -advance), while the loop is
+settled. These samples are counted in blocks of 32 from the chirp's first
+accepted sample, and R = floor(S / 32), where S is the sum of P over the most
+recent complete block. With fewer than 32 such samples, R is P at the last of
+them, and with none, R is zero. Averaging over a block keeps the noise of a
+single sample out of the reference, which a pass would otherwise learn as a
+frequency offset. Every accepted sample with k_m >= -advance has the
+frequency error in table LSB
 
-  e = floor(P x ``CAL_SCALE`` / 2^16)
+  e = floor((P - R) x ``CAL_SCALE`` / 2^16)
 
 Binning
 ~~~~~~~
