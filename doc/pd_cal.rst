@@ -91,6 +91,10 @@ it, against the record on its inputs there.
 
 A calibration request belongs to the cycle of the record on the inputs when
 it is taken, so it applies at the next slot 0 with ``chirp_start``.
+``imf_cal`` registers its request one clock after the decision and drops it
+if a ``CAL_CTRL`` write or a commit in that clock disables the engine or
+changes the profile, so a request always names the profile it was decided
+on, while the engine owns it.
 
 A swap still pending when the lead frame ends, such as the engine's request
 after the last chirp's ramp, applies in the first clock whose record has
@@ -118,12 +122,14 @@ eight register stages.
    * - 0
      - capture, k_m = k - ``MON_LATENCY``
    * - 1
-     - running error P, partial products of k_m x ``pd_step``
+     - running error P and its offset P - R from the reference, partial
+       products of k_m x ``pd_step``
    * - 2
-     - partial products of P x ``CAL_SCALE``, position x summed
+     - partial products of (P - R) x ``CAL_SCALE``, position x summed, block
+       sum and reference
    * - 3
-     - e = floor(P x scale / 2^16), node i, fraction f = x[23:14] and the
-       range test
+     - e = floor((P - R) x scale / 2^16), node i, fraction f = x[23:14] and
+       the range test
    * - 4
      - e saturated to 20 bits
    * - 5
@@ -146,6 +152,22 @@ rounds down for either sign. The weight of G[i+1] replaces that of G[i] once
 G[i] has been read. A sample with f = 0 still writes G[i+1], with a weight of
 zero. A node whose valid bit is clear reads as zero, and the valid bits clear
 in one clock when a pass starts.
+
+Stage 1 forms P and P - R side by side, the second as one three-input add.
+A sample before the window carries e = 0, so it adds nothing to the square
+sum should its ``adc`` bit be set.
+
+Reference
+~~~~~~~~~
+
+A sample with k_m < -advance adds P to a 37-bit block sum and steps a 5-bit
+index, both cleared by the chirp's first accepted sample. While no block is
+complete, R takes P of each such sample; the 32nd sample of a block loads
+R = S[36:5], which is floor(S / 32), and from then on only complete blocks
+change R. The first sample of a chirp uses R = 0. R settles one clock after
+P, and samples reach ``imf_cal_acc`` at least two clocks apart, so every
+sample meets the reference of all the samples before it. After the window
+opens R holds for the rest of the chirp.
 
 The monitor hands every sample over exactly 27 clocks after the clock in
 which it arrived, with the output record of that clock. ``imf_cal`` delays
@@ -220,6 +242,15 @@ Widths the specification leaves open
    * - running error P
      - 32 bits signed
      - wraps
+   * - P - R
+     - 32 bits signed
+     - wraps
+   * - block sum
+     - 37 bits signed
+     - cannot overflow
+   * - reference R
+     - 32 bits signed
+     - cannot overflow
    * - e
      - 20 bits signed
      - saturates at +/-(2^19 - 1)
@@ -238,6 +269,13 @@ Widths the specification leaves open
    * - mean
      - 48-bit quotient
      - saturates to 32 bits
+
+P counts 2^-26 turn of the beat, so with the 2.5 ns delay line of the recipe
+one MHz of RF error is about 168,000 LSB and 32 bits hold +/-12.8 GHz. P
+follows the RF error from the chirp's first accepted sample, which a loop in
+lock keeps within several MHz, three orders of magnitude inside the range.
+R lies between the smallest and largest P of its block, so P - R needs no
+more bits than P.
 
 A frozen pass reports the result *none*, because it changes no table. A pass
 with a slope count of zero reports a mean of zero, and a pass with a count of

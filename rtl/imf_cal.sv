@@ -130,6 +130,7 @@ module imf_cal
   logic pend_q;
   logic swap_req_q;
   logic swap_req_d;
+  logic swap_req;
 
   // Results
   logic [CalRmsW-1:0] rms_q;
@@ -536,6 +537,10 @@ module imf_cal
     end
   end
 
+  // Drop the registered swap when a CAL_CTRL write or a commit in its clock ends the pass, as
+  // the update's accesses are dropped. The profile then still is the one it was decided on.
+  assign swap_req = swap_req_q && cal_cfg_i.en && !restart;
+
   // Drive predistortion
   always_comb begin
     pd_o          = '0;
@@ -546,7 +551,7 @@ module imf_cal
     pd_o.wr_req   = upd_wr_req && !upd_abort;
     pd_o.wr_index = upd_wr_index;
     pd_o.wr_data  = upd_wr_data;
-    pd_o.swap_req = swap_req_q;
+    pd_o.swap_req = swap_req;
   end
 
   // Report
@@ -577,6 +582,7 @@ module imf_cal
   `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
+  `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
   `IMF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

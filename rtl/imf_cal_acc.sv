@@ -33,6 +33,8 @@ module imf_cal_acc
   localparam int unsigned KmW = KW + 1;
   localparam int unsigned PosW = KmW + PdStepW;
   localparam int unsigned HalfW = 16;
+  localparam int unsigned RefBlockW = 5;
+  localparam int unsigned BlockSumW = CalAccW + RefBlockW;
   localparam int unsigned ScaleProdW = CalAccW + CalScaleW;
   localparam int unsigned WideW = ErrW + PdStepW + 1;
   localparam int unsigned MagW2 = ErrW - 1;
@@ -65,17 +67,30 @@ module imf_cal_acc
   logic signed [      SlopeErrW-1:0] s0_slope_q;
   logic signed [            KmW-1:0] s0_km_q;
 
-  // Stage 1, running error and position partials
+  // Stage 1, running error, its offset from the reference and position partials
   logic signed [        CalAccW-1:0] phase_err_q;
   logic signed [        CalAccW-1:0] phase_err_d;
+  logic signed [        CalAccW-1:0] dev_d;
   logic                              s0_before;
   logic                              s1_valid_q;
+  logic                              s1_first_q;
+  logic                              s1_before_q;
+  logic signed [        CalAccW-1:0] s1_dev_q;
   logic                              s1_adc_q;
   logic                              s1_counted_q;
   logic                              s1_binned_q;
   logic signed [      SlopeErrW-1:0] s1_slope_q;
   logic        [      KmW+HalfW-1:0] s1_pos_low_q;
   logic        [      KmW+HalfW-1:0] s1_pos_high_q;
+
+  // Reference from blocks of pre-window samples
+  logic        [      RefBlockW-1:0] blk_index_q;
+  logic        [      RefBlockW-1:0] blk_index;
+  logic signed [      BlockSumW-1:0] blk_sum_q;
+  logic signed [      BlockSumW-1:0] blk_sum_d;
+  logic                              blk_full_q;
+  logic                              blk_full;
+  logic signed [        CalAccW-1:0] ref_q;
 
   // Stage 2, scale partials and position sum
   logic                              s2_valid_q;
@@ -179,7 +194,7 @@ module imf_cal_acc
   // Keep the fields and product bits that binning does not use
   logic                              unused_bits;
   assign unused_bits = ^{mon_i.ended, mon_i.phase, mon_i.mag, mon_i.profile, mon_i.chirp,
-                         err_wide[CalScaleW-1:0], weight_wide[WeightShift-1:0],
+                         err_wide[CalScaleW-1:0], blk_sum_d[RefBlockW-1:0], weight_wide[WeightShift-1:0],
                          low_wide[NodeWideW-1:CalAccW+PdInterpW], low_wide[PdInterpW-1:0],
                          high_wide[NodeWideW-1:CalAccW+PdInterpW], high_wide[PdInterpW-1:0]};
 
@@ -204,15 +219,18 @@ module imf_cal_acc
     end
   end
 
-  // Reset the running error before the window and add the slope error after it
+  // Running error from the chirp's first accepted sample, and its offset from the reference
   assign s0_before = s0_km_q < -$signed(KmW'(advance_i));
 
   always_comb begin
-    phase_err_d = s0_first_q ? '0 : phase_err_q;
-    if (s0_before) begin
+    phase_err_d = phase_err_q + CalAccW'(s0_slope_q);
+    dev_d       = phase_err_q + CalAccW'(s0_slope_q) - ref_q;
+    if (s0_first_q) begin
       phase_err_d = '0;
-    end else begin
-      phase_err_d = phase_err_d + CalAccW'(s0_slope_q);
+      dev_d       = '0;
+    end
+    if (s0_before) begin
+      dev_d = '0;
     end
   end
 
@@ -220,6 +238,9 @@ module imf_cal_acc
     if (!rst_ni) begin
       phase_err_q   <= '0;
       s1_valid_q    <= 1'b0;
+      s1_first_q    <= 1'b0;
+      s1_before_q   <= 1'b0;
+      s1_dev_q      <= '0;
       s1_adc_q      <= 1'b0;
       s1_counted_q  <= 1'b0;
       s1_binned_q   <= 1'b0;
@@ -230,12 +251,46 @@ module imf_cal_acc
       s1_valid_q <= s0_valid_q;
       if (s0_valid_q) begin
         phase_err_q   <= phase_err_d;
+        s1_first_q    <= s0_first_q;
+        s1_before_q   <= s0_before;
+        s1_dev_q      <= dev_d;
         s1_adc_q      <= s0_adc_q;
         s1_counted_q  <= s0_counted_q;
         s1_binned_q   <= !s0_km_q[KmW-1];
         s1_slope_q    <= s0_slope_q;
         s1_pos_low_q  <= s0_km_q[KmW-2:0] * step_i[HalfW-1:0];
         s1_pos_high_q <= s0_km_q[KmW-2:0] * step_i[PdStepW-1:HalfW];
+      end
+    end
+  end
+
+  // Sum P over blocks of 32 pre-window samples and latch each full block's mean
+  // The reference settles one clock after P, before the next sample reaches stage 1.
+  assign blk_index = s1_first_q ? '0 : blk_index_q;
+  assign blk_full  = !s1_first_q && blk_full_q;
+  assign blk_sum_d = ((blk_index == '0) ? '0 : blk_sum_q) + BlockSumW'(phase_err_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_index_q <= '0;
+      blk_sum_q   <= '0;
+      blk_full_q  <= 1'b0;
+      ref_q       <= '0;
+    end else if (s1_valid_q) begin
+      blk_index_q <= blk_index;
+      blk_full_q  <= blk_full;
+      if (s1_first_q) begin
+        ref_q <= '0;
+      end
+      if (s1_before_q) begin
+        blk_index_q <= blk_index + RefBlockW'(1);
+        blk_sum_q   <= blk_sum_d;
+        if (blk_index == '1) begin
+          blk_full_q <= 1'b1;
+          ref_q      <= blk_sum_d[BlockSumW-1:RefBlockW];
+        end else if (!blk_full) begin
+          ref_q <= phase_err_q;
+        end
       end
     end
   end
@@ -258,8 +313,8 @@ module imf_cal_acc
         s2_counted_q  <= s1_counted_q;
         s2_binned_q   <= s1_binned_q;
         s2_slope_q    <= s1_slope_q;
-        s2_err_low_q  <= $signed({1'b0, phase_err_q[HalfW-1:0]}) * scale_i;
-        s2_err_high_q <= $signed(phase_err_q[CalAccW-1:HalfW]) * scale_i;
+        s2_err_low_q  <= $signed({1'b0, s1_dev_q[HalfW-1:0]}) * scale_i;
+        s2_err_high_q <= $signed(s1_dev_q[CalAccW-1:HalfW]) * scale_i;
         s2_pos_q      <= PosW'(s1_pos_low_q) + (PosW'(s1_pos_high_q) << HalfW);
       end
     end
@@ -568,6 +623,8 @@ module imf_cal_acc
   `IMF_ASSERT(RmwFreeForSample, s7_bin_q |-> rmw_q == RmwIdle)
   `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
   `IMF_ASSERT(SampleSpacing, sample_i |-> !s0_valid_q)
+  `IMF_ASSERT(RefSettledForSample, s0_valid_q |-> !s1_valid_q)
+  `IMF_ASSERT(RefHeldAfterWindow, s1_valid_q && !s1_first_q && !s1_before_q |=> $stable(ref_q))
   `IMF_ASSERT(BinnedNodeInRange, rmw_q != RmwIdle |-> rmw_index_q != PdIdxW'(PdEntries - 1))
 
 endmodule
