@@ -265,26 +265,27 @@ from the beat model's functions.
      - 7956.6 kHz rms, mean -7943.3 kHz
      - ``make test``, ``cal_linearity``
    * - RF error of chirp 31, after three updates
-     - 155.4 kHz rms, mean -11.5 kHz (target below 100 kHz, not met)
+     - 52.8 kHz rms (target below 100 kHz)
      - ``make test``, ``cal_linearity``
-   * - RF error after updates 1, 2 and 3
-     - 205.4, 166.9 and 155.4 kHz rms
+   * - RF error per block of 8 chirps after updates 1 to 4
+     - 53.9, 53.1, 52.8 and 53.4 kHz rms, mean -7.5, -0.2, 2.5 and 4.9 kHz
      - ``make test``, ``cal_linearity``
-   * - CAL_RMS after passes 1 to 4
-     - 7940.7, 217.9, 173.3 and 162.2 kHz
-     - ``make test``, ``cal_linearity``
+   * - Worst block after the third update, 72 chirps
+     - 53.5 kHz rms (blocks 3 to 8, limit 100 kHz)
+     - ``make test``, ``cal_linearity_hold``
    * - Chirps at which the updates apply
-     - 9, 18, 27 and 36
+     - 8, 16, 24 and 32
      - ``make test``, ``cal_linearity``
-   * - Engine swap request after the ramp end
-     - 174 lead cycles, on the recipe and on the short profile
-     - ``make test``, ``cal_linearity`` and ``cal_apb_swap_update``
-   * - RF error after three updates with K 1, advance 24 and advance 0
-     - 204.8 kHz and 561.3 kHz rms
+   * - Table after one pass against the prediction from the plant
+     - worst 112 LSB of about 50,000 (limit 2 % plus 150 LSB)
      - ``make test``, ``cal_advance``
-   * - Mean RF error with a +305.2 kHz table, first chirp and after three
-       updates
-     - -7638.3 kHz and +15.1 kHz
+   * - RF error over ramp cycles 0 to 319 after one update, advance 24 and
+       advance 0
+     - 660.1 kHz and 2170.7 kHz rms
+     - ``make test``, ``cal_advance``
+   * - Mean RF error per block of 4 chirps after updates 3 to 6, with a
+       +305.2 kHz table
+     - 11.2, 2.2, 11.8 and 8.3 kHz (limit 25.0 kHz)
      - ``make test``, ``cal_zero_ref``
    * - CAL_MEAN change for CAL_BEAT_NOM 1/512 high
      - -1.914 LSB, predicted -1.920 LSB
@@ -303,14 +304,11 @@ from the beat model's functions.
      - 60.17 dB/decade, worst deviation 0.86 dB (limit 3 dB)
      - ``make test``, ``periodogram.py`` on the ``imf_mash_tb`` stream
 
-The linearity target is missed because of the binning rule. Every sample adds
-the same weight to both nodes of its interval. With a sample every 4 PFD
-cycles and a node every 25.098 cycles, a node sums 12, 13 or 14 samples, and
-this gain pattern repeats at 1.750 MHz. The first update turns the smooth
-lag into a 1.750 MHz ripple of about 195 kHz, which later updates remove only
-slowly, because it lies above the loop bandwidth. An offline model of one
-update gives 257 kHz rms with the specified weights and 56 kHz with weights
-taken from the interpolation fraction.
+The linearity target is met. The error falls to the plant's floor of about
+53 kHz rms with the first update and stays there. ``cal_advance`` and
+``cal_zero_ref`` take their expected values from the rules of the
+specification applied to the plant's error as the bench measures it, never
+from the design.
 
 .. list-table::
    :header-rows: 1
@@ -336,10 +334,15 @@ taken from the interpolation fraction.
      - 60 chirps with random advance, deviation, gaps, ``max_gap``, latency
        and sample spacing
    * - ``cal_linearity``
-     - recipe on the plant, rms per chirp, CAL_RMS per pass, the chirp at
-       which each swap applies (known issue, target missed)
+     - recipe on the plant with K 8 and mu 4, uncorrected error above 2 MHz
+       and chirp 31 below 100 kHz rms, with the figures of each block of
+       chirps that ran on one table and the chirp at which each swap applies
+   * - ``cal_linearity_hold``
+     - the same over 72 chirps, every block after the third update and each
+       of its chirps below 100 kHz rms, so that a drifting update is caught
    * - ``cal_bringup``
-     - both banks of every profile loaded while disarmed, swaps apply at once
+     - both banks of every profile loaded while disarmed, each swap shown by a
+       PD_STATUS read started 4 clocks after the PD_SWAP write
    * - ``cal_apb_swap_update``
      - PSLVERR for bus swaps and shadow-bank writes of the calibrated profile,
        also during each end-of-pass work, one swap per engine update, no
@@ -348,7 +351,9 @@ taken from the interpolation fraction.
      - wrong-sign CAL_SCALE, diverged flag, stop, and the table active before
        the last update active again
    * - ``cal_freeze``
-     - frozen passes report, do not swap and clear previous-valid
+     - frozen passes report, do not swap and clear previous-valid. The test
+       lets the last learning pass's swap apply before it freezes, since that
+       swap follows the CAL_PASSES count by up to 900 clocks and a chirp start
    * - ``cal_freeze_worse``
      - a pass above twice the frozen pass's rms updates without divergence
    * - ``cal_los``
@@ -358,18 +363,22 @@ taken from the interpolation fraction.
      - a pass ended by disable or commit gives no result and no swap
    * - ``cal_reset_mid``
      - reset during the end-of-pass work returns every calibration register
-       to reset, and calibration works again (known issue, a monitor
-       assertion fires on the reset)
+       to reset, no assertion fires, and calibration works again
    * - ``cal_retarget``
      - after convergence on profile 0, the first pass of profile 1 updates
        without divergence although its rms is above twice profile 0's, and
-       profile 0 is released (known issue, a swap outside a frame is late)
+       profile 0 is released
    * - ``cal_advance``
-     - nodes 0, 1, 2, 128, 253, 254 and 255 after one pass against the
-       plant's error binned by the ramp position, and advance 24 against
-       advance 0
+     - every node after one pass with K 1 and mu 1 against a prediction from
+       the captured plant error with the block-mean reference, the
+       interpolation weights and the five-node smoothing, at the sample phase
+       that fits best. The ends must differ from binning by the advanced
+       position, and the ramp start after one update with advance 24 must be
+       below half the error with advance 0
    * - ``cal_zero_ref``
-     - a constant table offset is learned away, so the zero comes from idle
-       samples before the window
+     - a +305.2 kHz table with K 4 and mu 3 is learned away: the mean error
+       of every block of 4 chirps after the third update stays within a limit
+       built from the idle error, the I/Q noise of the reference, the floors
+       of e_s and the ramp's noise floor, stated in the test
    * - ``cal_beat_nom_mismatch``
      - CAL_MEAN change and learned slope for a known CAL_BEAT_NOM error

@@ -9,6 +9,7 @@ task automatic cal_test_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
     "cal_linearity": cal_test_linearity();
+    "cal_linearity_hold": cal_test_linearity_hold();
     "cal_bringup": cal_test_bringup();
     "cal_apb_swap_update": cal_test_apb_swap_update();
     "cal_diverge": cal_test_diverge();
@@ -30,20 +31,29 @@ localparam real CalRefHz = 160.0e6;
 localparam int unsigned CalRmsLimitHz = 100_000;
 localparam int unsigned CalUncorrectedHz = 2_000_000;
 localparam real CalTableLsbRfHz = 4.0 * CalRefHz / 4194304.0;
+localparam int CalHoldChirps = 72;
+localparam int CalZeroChirps = 28;
+localparam int CalZeroK = 4;
+localparam int CalZeroFill = 2000;
 
 // Per-chirp error of the plant against the ideal ramp
 real cal_chirp_rms[$];
 real cal_chirp_mean[$];
 bit cal_measure_on = 1'b0;
 int unsigned cal_ramp_len = 6400;
+int unsigned cal_idle_len = 800;
+int unsigned cal_advance_len = 24;
 longint cal_chirp_len = 7360;
 longint cal_start_word;
 longint cal_slope_word;
 int cal_dump_fd = 0;
 
-// Ramp error of one chosen chirp, by ramp cycle
+// Error of one chosen chirp by ramp-relative cycle, negative in its idle
 int cal_capture_chirp = -1;
 real cal_capture[int];
+
+// Mean idle error of each chirp over the 128 cycles before the window
+real cal_chirp_ref[$];
 
 // Output-timeline position, counted from the chirp_start_o pulses
 int cal_out_chirp = -1;
@@ -67,30 +77,60 @@ task automatic cal_measure();
   real sum_sq;
   longint count;
   longint k;
+  longint idle_k;
+  real ref_sum;
+  int ref_count;
   bit in_ramp;
+  bit in_idle;
   in_ramp = 1'b0;
+  in_idle = 1'b0;
   k = 0;
+  idle_k = 0;
   sum = 0.0;
   sum_sq = 0.0;
   count = 0;
+  ref_sum = 0.0;
+  ref_count = 0;
   forever begin
     @(negedge clk);
     if (!rst_n || !cal_measure_on) begin
       in_ramp = 1'b0;
+      in_idle = 1'b0;
       continue;
     end
     if (stb_phase != 1) continue;
+
+    // Index the idle from the chirp start, against the start word
+    if (chirp_start) begin
+      in_idle = 1'b1;
+      idle_k = -longint'(cal_idle_len);
+      ref_sum = 0.0;
+      ref_count = 0;
+    end
+    if (in_idle && tx_en == 0 && idle_k < 0) begin
+      real err;
+      err = f_rf - 4.0 * CalRefHz * real'(cal_start_word) / 4294967296.0;
+      if (int'(cal_chirp_rms.size()) == cal_capture_chirp) cal_capture[int'(idle_k)] = err;
+      if (idle_k >= -longint'(cal_advance_len) - 136 && idle_k < -longint'(cal_advance_len) - 8)
+      begin
+        ref_sum += err;
+        ref_count++;
+      end
+      idle_k++;
+    end
 
     // Index the ramp by the TX enable of the output timeline
     if (tx_en != 0) begin
       if (!in_ramp) k = 0;
       else k++;
       in_ramp = 1'b1;
+      in_idle = 1'b0;
     end else if (in_ramp) begin
       in_ramp = 1'b0;
       if (count > 0) begin
         cal_chirp_mean.push_back(sum / count);
         cal_chirp_rms.push_back($sqrt(sum_sq / count));
+        cal_chirp_ref.push_back((ref_count > 0) ? ref_sum / ref_count : 0.0);
       end
       sum = 0.0;
       sum_sq = 0.0;
@@ -157,7 +197,6 @@ endfunction
 task automatic cal_load_banks(int unsigned p, int value);
   logic [31:0] status;
   int unsigned shadow;
-  int unsigned polls;
   for (int pass = 0; pass < 2; pass++) begin
     apb_read(RegPdStatus, status);
 
@@ -165,11 +204,11 @@ task automatic cal_load_banks(int unsigned p, int value);
     shadow = status[p] ? 0 : 1;
     for (int i = 0; i < PdEntries; i++) apb_write(cal_pd_addr(shadow, p, i), 32'(value));
     apb_write(RegPdSwap, 32'(1) << p);
-    polls = 0;
-    do begin
-      apb_read(RegPdStatus, status);
-      polls++;
-    end while (status[8+p] && polls < 8);
+
+    // Outside a frame the swap applies within 4 clocks of the write, so a read started after
+    // them shows it
+    wait_clk(4);
+    apb_read(RegPdStatus, status);
     if (status[8+p]) tb_error($sformatf("swap of profile %0d still pending outside a frame", p));
     if (status[p] != shadow[0]) tb_error($sformatf("swap of profile %0d did not toggle sel", p));
   end
@@ -202,6 +241,8 @@ task automatic cal_program(bit recipe, int unsigned loops, int unsigned advance)
   prof.pd_en = 1'b1;
   prof.ret_step = ret_step_for(prof);
   cal_ramp_len = prof.ramp;
+  cal_idle_len = prof.idle;
+  cal_advance_len = advance;
   cal_chirp_len = longint'(prof.idle) + prof.ramp + prof.ret;
   cal_start_word = longint'(prof.start) <<< 8;
   cal_slope_word = longint'($signed(prof.slope));
@@ -263,8 +304,10 @@ task automatic cal_wait_chirps(int unsigned n, longint unsigned max_pfd);
   if (seen < n) tb_error($sformatf("only %0d of %0d chirps started", seen, n));
 endtask
 
-// Linearity on the plant: recipe, 32 chirps
-task automatic cal_test_linearity();
+// Run the recipe under calibration for a number of chirps, logging each swap and each chirp.
+// The chirp index of each applied swap goes to swap_chirps.
+task automatic cal_run_logged(int fill, int unsigned chirps, int unsigned k_chirps, int unsigned mu,
+                              output int swap_chirps[$]);
   logic [31:0] status;
   logic [31:0] pd_status;
   logic [31:0] prev_pd;
@@ -274,20 +317,24 @@ task automatic cal_test_linearity();
   logic [31:0] count;
   int passes;
   int last_chirp;
-  int swap_chirps[$];
+  int first;
+  int out0;
   string dump_name;
-  set_watchdog(64'd3_000_000);
   if ($value$plusargs("CAL_DUMP=%s", dump_name)) cal_dump_fd = $fopen(dump_name, "w");
-  cal_program(1'b1, 36, 24);
-  cal_load_banks(0, 0);
-  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 8, 4);
+  cal_program(1'b1, chirps, 24);
+  cal_load_banks(0, fill);
+  clear_flags();
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), k_chirps, mu);
+  first = cal_chirp_rms.size();
+  out0  = cal_out_chirp + 1;
   cal_start_frame();
 
   // Poll the engine and the banks, and log each change against the lead timeline
   apb_read(RegPdStatus, prev_pd);
   apb_read(RegCalStatus, prev_cal);
   last_chirp = -1;
-  while (cal_out_chirp < 36 && model.out_busy(
+  swap_chirps.delete();
+  while (cal_out_chirp - out0 < int'(chirps) && model.out_busy(
       current_cycle
   )) begin
     apb_read(RegCalStatus, status);
@@ -303,39 +350,138 @@ task automatic cal_test_linearity();
       $display("  swap requested at lead chirp %0d cycle %0d", cal_lead_chirp(), cal_lead_pos());
     if (pd_status[0] != prev_pd[0]) begin
       $display("  swap applied at lead chirp %0d cycle %0d", cal_lead_chirp(), cal_lead_pos());
-      swap_chirps.push_back(cal_lead_chirp());
+      swap_chirps.push_back(cal_lead_chirp() - out0);
     end
     prev_cal = status;
     prev_pd  = pd_status;
 
     // Report each chirp once it has been measured
-    if (cal_chirp_rms.size() > 0 && int'(cal_chirp_rms.size()) - 1 != last_chirp) begin
-      last_chirp = cal_chirp_rms.size() - 1;
+    if (int'(cal_chirp_rms.size()) > first && int'(cal_chirp_rms.size()) - 1 - first != last_chirp)
+    begin
+      last_chirp = cal_chirp_rms.size() - 1 - first;
       apb_read(RegCalRms, rms);
       apb_read(RegCalMean, mean);
       apb_read(RegCalPasses, count);
       $display(
-          "  chirp %0d: rms %.1f kHz, mean %.1f kHz, passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB",
-          last_chirp, cal_chirp_rms[$] / 1e3, cal_chirp_mean[$] / 1e3, count[15:0], rms[17:0],
-          real'(rms[17:0]) * CalTableLsbRfHz / 1e3, real'($signed(mean)) / 256.0);
+          "  chirp %0d: rms %.1f kHz, mean %.1f kHz, idle %.1f kHz, passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB",
+          last_chirp, cal_chirp_rms[$] / 1e3, cal_chirp_mean[$] / 1e3, cal_chirp_ref[$] / 1e3,
+          count[15:0], rms[17:0], real'(rms[17:0]) * CalTableLsbRfHz / 1e3, real'($signed(mean)
+          ) / 256.0);
     end
   end
   wait_frames_done(20_000);
   cal_measure_on = 1'b0;
   if (cal_dump_fd != 0) $fclose(cal_dump_fd);
+  cal_dump_fd = 0;
   cal_status_report("end", status, passes);
+  $display("  swaps applied at chirps %p", swap_chirps);
+  if (int'(cal_chirp_rms.size()) - first < int'(chirps))
+    tb_error($sformatf("only %0d of %0d chirps measured", cal_chirp_rms.size() - first, chirps));
+endtask
 
-  // Check the targets
-  $display("  swaps applied at lead chirps %p", swap_chirps);
-  if (cal_chirp_rms.size() < 32) begin
-    tb_error($sformatf("only %0d chirps measured", cal_chirp_rms.size()));
-  end else begin
+// Figures of the chirps first to last - 1: rms over all their ADC samples, mean error, mean
+// idle error before the window, and its standard deviation from chirp to chirp
+function automatic void cal_block_figures(int first, int last, output real rms, output real mean,
+                                          output real idle, output real idle_sd);
+  real ms;
+  real var_sum;
+  int  n;
+  ms = 0.0;
+  mean = 0.0;
+  idle = 0.0;
+  n = 0;
+  for (int c = first; c < last && c < int'(cal_chirp_rms.size()); c++) begin
+    ms += cal_chirp_rms[c] * cal_chirp_rms[c];
+    mean += cal_chirp_mean[c];
+    idle += cal_chirp_ref[c];
+    n++;
+  end
+  if (n == 0) n = 1;
+  rms = $sqrt(ms / n);
+  mean = mean / n;
+  idle = idle / n;
+  var_sum = 0.0;
+  for (int c = first; c < last && c < int'(cal_chirp_rms.size()); c++)
+  var_sum += (cal_chirp_ref[c] - idle) * (cal_chirp_ref[c] - idle);
+  idle_sd = $sqrt(var_sum / n);
+endfunction
+
+// Print one line per block of chirps that ran on one table, from the swap chirps
+task automatic cal_report_blocks(string tag, int first, int chirps, int swap_chirps[$]);
+  int bounds[$];
+  bounds.push_back(0);
+  foreach (swap_chirps[i]) if (swap_chirps[i] < chirps) bounds.push_back(swap_chirps[i]);
+  bounds.push_back(chirps);
+  for (int b = 0; b + 1 < bounds.size(); b++) begin
+    real rms;
+    real mean;
+    real idle;
+    real idle_sd;
+    if (bounds[b+1] <= bounds[b]) continue;
+    cal_block_figures(first + bounds[b], first + bounds[b+1], rms, mean, idle, idle_sd);
+    $display(
+        "%s block %0d, chirps %0d to %0d, %0d updates: rms %.1f kHz, mean %.1f kHz, idle %.1f kHz",
+        tag, b, bounds[b], bounds[b+1] - 1, b, rms / 1e3, mean / 1e3, idle / 1e3);
+  end
+endtask
+
+// Linearity on the plant: recipe, 32 chirps
+task automatic cal_test_linearity();
+  int swap_chirps[$];
+  int first;
+  set_watchdog(64'd3_000_000);
+  first = cal_chirp_rms.size();
+  cal_run_logged(0, 36, 8, 4, swap_chirps);
+  cal_report_blocks("LINEARITY", first, 36, swap_chirps);
+  if (int'(cal_chirp_rms.size()) - first >= 32) begin
     $display(
         "LINEARITY uncorrected rms %.1f kHz, chirp 31 rms %.1f kHz, %0d updates applied before chirp 31",
-        cal_chirp_rms[0] / 1e3, cal_chirp_rms[31] / 1e3, cal_count_below(swap_chirps, 32));
-    if (cal_chirp_rms[0] <= CalUncorrectedHz) tb_error("uncorrected error not above 2 MHz");
-    if (cal_chirp_rms[31] >= CalRmsLimitHz) tb_error("rms error not below 100 kHz after 32 chirps");
+        cal_chirp_rms[first] / 1e3, cal_chirp_rms[first+31] / 1e3, cal_count_below(swap_chirps, 32
+        ));
+    if (cal_chirp_rms[first] <= CalUncorrectedHz) tb_error("uncorrected error not above 2 MHz");
+    if (cal_chirp_rms[first+31] >= CalRmsLimitHz)
+      tb_error("rms error not below 100 kHz after 32 chirps");
   end
+  beat_enable = 1'b0;
+endtask
+
+// Linearity held over 72 chirps: every block after the third update stays below the target
+task automatic cal_test_linearity_hold();
+  int swap_chirps[$];
+  int first;
+  int checked;
+  int bounds[$];
+  set_watchdog(64'd7_000_000);
+  first = cal_chirp_rms.size();
+  cal_run_logged(0, CalHoldChirps, 8, 4, swap_chirps);
+  cal_report_blocks("HOLD", first, CalHoldChirps, swap_chirps);
+  if (swap_chirps.size() < 4) tb_error($sformatf("only %0d updates applied", swap_chirps.size()));
+  foreach (swap_chirps[i]) if (swap_chirps[i] < CalHoldChirps) bounds.push_back(swap_chirps[i]);
+  bounds.push_back(CalHoldChirps);
+
+  // Each block whose table came from the third update or a later one, and each of its chirps
+  checked = 0;
+  for (int b = 2; b + 1 < bounds.size(); b++) begin
+    real rms;
+    real mean;
+    real idle;
+    real idle_sd;
+    cal_block_figures(first + bounds[b], first + bounds[b+1], rms, mean, idle, idle_sd);
+    checked++;
+    if (rms >= CalRmsLimitHz)
+      tb_error($sformatf(
+               "block of chirps %0d to %0d at %.1f kHz rms, not below 100 kHz",
+               bounds[b],
+               bounds[b+1] - 1,
+               rms / 1e3
+               ));
+    for (int c = bounds[b]; c < bounds[b+1]; c++)
+    if (cal_chirp_rms[first+c] >= CalRmsLimitHz)
+      tb_error($sformatf(
+               "chirp %0d at %.1f kHz rms, not below 100 kHz", c, cal_chirp_rms[first+c] / 1e3));
+  end
+  $display("HOLD %0d blocks after the third update checked against 100 kHz", checked);
+  if (checked < 5) tb_error("fewer than 5 blocks after the third update");
   beat_enable = 1'b0;
 endtask
 
@@ -595,6 +741,7 @@ task automatic cal_test_freeze();
   logic [31:0] pd_after;
   int passes;
   int first_passes;
+  int polls;
   set_watchdog(64'd1_500_000);
   cal_program(1'b0, 14, 24);
   cal_load_banks(0, 0);
@@ -608,6 +755,16 @@ task automatic cal_test_freeze();
     cal_status_report("learning", status, passes);
   end
   if (!status[1]) tb_error("previous-valid not set after an update");
+
+  // CAL_PASSES counts the pass when it ends, its update takes up to 900 clocks and the swap
+  // waits for the next chirp start, so let that swap apply before taking the bank
+  wait_clk(900);
+  polls = 0;
+  do begin
+    apb_read(RegPdStatus, pd_before);
+    polls++;
+  end while (pd_before[8] && polls < 4000);
+  if (pd_before[8]) tb_error("the update swap of the last learning pass did not apply");
 
   // Freeze and let two passes end
   apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b1, 2, 4));
@@ -863,32 +1020,104 @@ task automatic cal_test_retarget();
   beat_enable = 1'b0;
 endtask
 
-// Predicted node value after one pass, from the plant's ramp error and the spec's binning,
-// or binned by the advanced position with an 8-bit index, which wraps the ramp's end to node 0
-function automatic real cal_predict_node(int node, int phase, int unsigned mu, int unsigned chirps,
-                                         bit wrap);
-  longint step;
-  real g;
-  step = longint'(pd_step_for(16'(cal_ramp_len)));
-  g = 0.0;
-  for (int km = phase; km < int'(cal_ramp_len) - int'(u_beat.mon_latency()); km += 4) begin
-    longint x;
-    int i;
-    int upper;
-    real e;
-    x = longint'(wrap ? km + 24 : km) * step;
-    if (!wrap && x >= (longint'(255) << 24)) continue;
-    i = int'(x >>> 24) % 256;
-    upper = wrap ? (i + 1) % 256 : i + 1;
-    if (i != node && upper != node) continue;
-    if (!cal_capture.exists(km)) continue;
-    e = cal_capture[km] / CalTableLsbRfHz;
-    g += e * real'(step) / 4194304.0;
-  end
-  return -g * real'(chirps) / real'(1 << mu);
+// Floor of a quotient
+function automatic longint cal_floor_div(longint num, longint den);
+  longint q;
+  q = num / den;
+  if (num % den != 0 && ((num < 0) != (den < 0))) q--;
+  return q;
 endfunction
 
-// One calibration run on the recipe with K 1, returning the rms of the chirp after three updates
+// Table after one pass of K 1 on a zero table, from the captured error of the plant and the
+// rules of interface.rst. The samples measure every fourth cycle, at k_m = phase mod 4. With
+// wrap set the samples are binned by the advanced position with an 8-bit index instead, the
+// rule that the design review rejected, which carries the ramp's end into node 0.
+function automatic void cal_predict_table(int phase, int unsigned mu, bit wrap,
+                                          output int table_out[PdEntries], output real ref_hz);
+  longint step;
+  longint g[PdEntries];
+  longint u[PdEntries+4];
+  int first;
+  int pre;
+  int blocks;
+  int lat;
+  real ref_sum;
+  step = longint'(pd_step_for(16'(cal_ramp_len)));
+  lat  = int'(u_beat.mon_latency());
+  foreach (g[i]) g[i] = 0;
+
+  // Reference, the mean over the last complete block of 32 samples before the window
+  first = -int'(cal_idle_len) - lat;
+  while (((first % 4) + 4) % 4 != phase) first++;
+  pre = 0;
+  while (first + 4 * pre < -int'(cal_advance_len)) pre++;
+  blocks = pre / 32;
+  ref_hz = 0.0;
+  if (blocks > 0) begin
+    ref_sum = 0.0;
+    for (int n = 32 * (blocks - 1); n < 32 * blocks; n++) begin
+      int km;
+      km = first + 4 * n;
+      if (km < -int'(cal_idle_len)) km = -int'(cal_idle_len);
+      if (cal_capture.exists(km)) ref_sum += cal_capture[km];
+    end
+    ref_hz = ref_sum / 32.0;
+  end else if (pre > 0) begin
+    int km;
+    km = first + 4 * (pre - 1);
+    if (cal_capture.exists(km)) ref_hz = cal_capture[km];
+  end
+
+  // Binning with the interpolation weights
+  for (int km = phase; km < int'(cal_ramp_len) - lat; km += 4) begin
+    longint x;
+    longint e;
+    longint w;
+    int i;
+    int f;
+    if (!cal_capture.exists(km)) continue;
+    x = longint'(wrap ? km + int'(cal_advance_len) : km) * step;
+    if (!wrap && x >= (longint'(255) << 24)) continue;
+    i = int'((x >>> 24) & 255);
+    f = int'((x >>> 14) & 1023);
+    e = longint'($floor((cal_capture[km] - ref_hz) / CalTableLsbRfHz));
+    w = cal_floor_div(e * step, longint'(1) << 21);
+    g[i] += cal_floor_div(w * (1024 - f), 1024);
+    g[(i+1)%PdEntries] += cal_floor_div(w * f, 1024);
+  end
+
+  // Update and smoothing, U mirrored about the end nodes
+  for (int i = 0; i < PdEntries; i++) begin
+    longint v;
+    v = (mu > 0) ? -cal_floor_div(g[i] + (longint'(1) << (mu - 1)), longint'(1) << mu) : -g[i];
+    if (v > 131071) v = 131071;
+    if (v < -131072) v = -131072;
+    u[i+2] = v;
+  end
+  u[0] = u[4];
+  u[1] = u[3];
+  u[PdEntries+2] = u[PdEntries];
+  u[PdEntries+3] = u[PdEntries-1];
+  for (int i = 0; i < PdEntries; i++)
+  table_out[i] = int'(cal_floor_div(u[i] + 2 * u[i+1] + 2 * u[i+2] + 2 * u[i+3] + u[i+4] + 4, 8));
+endfunction
+
+// Rms of the captured error over ramp cycles first to last - 1
+function automatic real cal_capture_rms(int first, int last);
+  real sum_sq;
+  int  n;
+  sum_sq = 0.0;
+  n = 0;
+  for (int k = first; k < last; k++) begin
+    if (!cal_capture.exists(k)) continue;
+    sum_sq += cal_capture[k] * cal_capture[k];
+    n++;
+  end
+  return (n > 0) ? $sqrt(sum_sq / n) : 0.0;
+endfunction
+
+// One calibration run on the recipe with K 1 and mu 1, returning the figures of its last chirp.
+// The chirp after the first update is captured.
 task automatic cal_run_recipe(int unsigned advance, int fill, longint beat_nom, int unsigned chirps,
                               output real rms_end, output real mean_end);
   logic [31:0] status;
@@ -899,7 +1128,7 @@ task automatic cal_run_recipe(int unsigned advance, int fill, longint beat_nom, 
   clear_flags();
   first = cal_chirp_rms.size();
   cal_capture.delete();
-  cal_capture_chirp = first;
+  cal_capture_chirp = first + 1;
   cal_configure(u_beat.cal_scale(), beat_nom, 1, 1);
   cal_start_frame();
   for (int c = 0; c < int'(chirps); c++) begin
@@ -917,14 +1146,34 @@ task automatic cal_run_recipe(int unsigned advance, int fill, longint beat_nom, 
   mean_end = cal_chirp_mean[$];
 endtask
 
+// Ramp cycles before the recipe's ADC window
+localparam int CalRampStart = 320;
+
+// Node tolerance of cal_advance. The capture takes the RF once per PFD cycle, while a sample
+// averages it over the delay line and MON_LATENCY rounds 3.2 cycles to 3, which counts where
+// the error changes fast (relative part). The I/Q noise, 7.6 phase LSB per sample, leaves about
+// 25 table LSB on a node, and the floors of e_s add up to 31 LSB by the ramp's end (absolute).
+localparam real CalNodeRel = 0.02;
+localparam real CalNodeAbs = 150.0;
+
 // Advance 24 against advance 0, and the nodes learned at the ramp's ends
 task automatic cal_test_advance();
   logic [31:0] status;
   logic [31:0] value;
   int values[PdEntries];
+  int predicted[PdEntries];
+  int wrapped[PdEntries];
   int nodes[7] = '{0, 1, 2, 128, 253, 254, 255};
+  real ref_hz;
+  real best_cost;
+  int best_phase;
+  int worst;
+  int worst_node;
+  int distinct;
   real rms_24;
   real rms_0;
+  real start_24;
+  real start_0;
   real mean_end;
   int passes;
   set_watchdog(64'd3_000_000);
@@ -942,50 +1191,145 @@ task automatic cal_test_advance();
   cal_status_report("one chirp", status, passes);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
   cal_read_active(0, values);
-  foreach (nodes[n]) begin
-    real best;
-    real predicted;
-    real wrapped;
-    best = 1.0e30;
-    for (int phase = 0; phase < 4; phase++) begin
-      real p;
-      p = cal_predict_node(nodes[n], phase, 1, 1, 1'b0);
-      if (abs_real(p - real'(values[nodes[n]])) < abs_real(best - real'(values[nodes[n]]))) begin
-        best = p;
-        wrapped = cal_predict_node(nodes[n], phase, 1, 1, 1'b1);
-      end
-    end
-    predicted = best;
-    $display(
-        "  node %0d: table %0d, predicted from the plant %.0f, binned by the advanced position %.0f",
-        nodes[n], values[nodes[n]], predicted, wrapped);
-    if (abs_real(real'(values[nodes[n]]) - predicted) > 0.1 * abs_real(predicted) + 150.0)
-      tb_error($sformatf("node %0d is %0d, predicted %.0f", nodes[n], values[nodes[n]], predicted));
-  end
 
-  // Three updates at each advance
+  // Sample phase that fits the table best
+  best_cost  = 1.0e30;
+  best_phase = 0;
+  for (int phase = 0; phase < 4; phase++) begin
+    real cost;
+    cal_predict_table(phase, 1, 1'b0, predicted, ref_hz);
+    cost = 0.0;
+    foreach (values[i]) cost += (real'(values[i]) - predicted[i]) ** 2;
+    if (cost < best_cost) begin
+      best_cost  = cost;
+      best_phase = phase;
+    end
+  end
+  cal_predict_table(best_phase, 1, 1'b0, predicted, ref_hz);
+  cal_predict_table(best_phase, 1, 1'b1, wrapped, ref_hz);
+  $display("  sample phase %0d, reference %.1f kHz", best_phase, ref_hz / 1e3);
+
+  // Every node against the prediction, the ends also against the rejected rule
+  worst = 0;
+  worst_node = 0;
+  foreach (values[i]) begin
+    int diff;
+    diff = values[i] - predicted[i];
+    if (diff < 0) diff = -diff;
+    if (diff > worst) begin
+      worst = diff;
+      worst_node = i;
+    end
+    if (real'(diff) > CalNodeRel * abs_real(real'(predicted[i])) + CalNodeAbs)
+      tb_error($sformatf("node %0d is %0d, predicted %0d", i, values[i], predicted[i]));
+  end
+  foreach (nodes[n])
+    $display(
+        "  node %0d: table %0d, predicted %0d, binned by the advanced position %0d",
+        nodes[n],
+        values[nodes[n]],
+        predicted[nodes[n]],
+        wrapped[nodes[n]]
+    );
+  $display("ADVANCE_NODES worst difference %0d LSB at node %0d", worst, worst_node);
+  distinct = 0;
+  foreach (nodes[n])
+    if (abs_real(
+            real'(wrapped[nodes[n]] - predicted[nodes[n]])
+        ) > 2.0 * (CalNodeRel * abs_real(
+            real'(predicted[nodes[n]])
+        ) + CalNodeAbs))
+      distinct++;
+  if (distinct == 0) tb_error("the two binning rules agree at the ends, the case is not exercised");
+
+  // Seven updates at each advance. The ramp start, where the lag builds up within about 1 us,
+  // shows the advance after the first update. Binning by the advanced position would cancel
+  // the advance and give both runs the same figure within the noise.
   cal_run_recipe(24, 0, u_beat.beat_nom(RecipeSlope), 8, rms_24, mean_end);
+  start_24 = cal_capture_rms(0, CalRampStart);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
   cal_run_recipe(0, 0, u_beat.beat_nom(RecipeSlope), 8, rms_0, mean_end);
+  start_0 = cal_capture_rms(0, CalRampStart);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
-  $display("ADVANCE rms of the last chirp: advance 24 %.1f kHz, advance 0 %.1f kHz",
+  $display(
+      "ADVANCE ramp cycles 0 to %0d after one update: advance 24 %.1f kHz, advance 0 %.1f kHz rms",
+      CalRampStart - 1, start_24 / 1e3, start_0 / 1e3);
+  $display("ADVANCE ADC window of the last chirp: advance 24 %.1f kHz, advance 0 %.1f kHz rms",
            rms_24 / 1e3, rms_0 / 1e3);
-  if (!(rms_24 < rms_0)) tb_error("advance 24 did not end below advance 0");
+  if (!(start_24 < 0.5 * start_0))
+    tb_error("ramp start after one update with advance 24 not below half of advance 0");
   beat_enable = 1'b0;
 endtask
 
-// A constant table offset must be learned away, so the zero comes from before the window
+// The zero reference comes from idle samples before the predistortion window, so a constant
+// table offset of +305 kHz must be learned away. A reference inside the window would see the
+// offset already applied and keep it. With K 4 and mu 3 the pass gain 2 x K / 2^mu is 1, so a
+// block of K chirps after an update carries the reference error of the pass that taught it.
+// That error is the plant's idle error over a 32-sample block: its mean over the run, plus 4
+// standard deviations of its K-chirp average, plus 4 x 2.06 kHz / sqrt(K) for the I/Q noise
+// (7.6 phase LSB, 11.6 kHz per sample, over 32 samples). The floor of each e_s lowers P by
+// up to 2^-9 phase LSB per sample, which the loop turns into at most 2.5 kHz over the ADC
+// window. The ramp's own noise floor, about 53 kHz rms, is correlated over about one loop
+// time constant (25.6 PFD cycles), so its mean over the 5760-cycle window has a standard
+// deviation of floor x sqrt(25.6 / 5760), and a block carries the new table's realization
+// less the one learned from the last, sqrt(2) times that. Each block after the third update
+// must stay within 4 standard deviations of these, and the limit below half the offset.
 task automatic cal_test_zero_ref();
-  real rms_end;
-  real mean_end;
-  int  first;
+  int swap_chirps[$];
+  int bounds[$];
+  int first;
+  int checked;
+  real rms;
+  real mean;
+  real idle;
+  real idle_sd;
+  real limit;
+  real offset_hz;
   set_watchdog(64'd3_000_000);
   first = cal_chirp_rms.size();
-  cal_run_recipe(24, 2000, u_beat.beat_nom(RecipeSlope), 8, rms_end, mean_end);
+  offset_hz = real'(CalZeroFill) * CalTableLsbRfHz;
+  cal_run_logged(CalZeroFill, CalZeroChirps, CalZeroK, 3, swap_chirps);
+  cal_report_blocks("ZERO_REF", first, CalZeroChirps, swap_chirps);
+
+  // Limit from the idle error of the whole run
+  cal_block_figures(first, first + CalZeroChirps, rms, mean, idle, idle_sd);
+  begin
+    real floor_rms;
+    real floor_mean;
+    real floor_idle;
+    real floor_sd;
+    real ref_sd;
+    cal_block_figures(first + CalZeroK, first + CalZeroChirps, floor_rms, floor_mean, floor_idle,
+                      floor_sd);
+    ref_sd = (idle_sd + 2.06e3) / $sqrt(real'(CalZeroK));
+    floor_sd = floor_rms * $sqrt(2.0 * 25.6 / 5760.0);
+    limit = abs_real(idle) + 2.5e3 + 4.0 * $sqrt(ref_sd * ref_sd + floor_sd * floor_sd);
+    $display("ZERO_REF ramp floor %.1f kHz rms, its window mean %.1f kHz sd", floor_rms / 1e3,
+             floor_sd / 1e3);
+  end
   $display(
-      "ZERO_REF chirp 0 mean %.1f kHz with a +%.1f kHz table, last chirp mean %.1f kHz, rms %.1f kHz",
-      cal_chirp_mean[first] / 1e3, 2000.0 * CalTableLsbRfHz / 1e3, mean_end / 1e3, rms_end / 1e3);
-  if (abs_real(mean_end) > 50.0e3) tb_error("a constant offset remains after three updates");
+      "ZERO_REF table offset %.1f kHz, first chirp mean %.1f kHz, idle error %.1f kHz mean, %.1f kHz sd, limit %.1f kHz",
+      offset_hz / 1e3, cal_chirp_mean[first] / 1e3, idle / 1e3, idle_sd / 1e3, limit / 1e3);
+  if (limit >= 0.5 * offset_hz)
+    tb_error("limit not below half the offset, the case is not exercised");
+
+  // Every complete block after the third update
+  foreach (swap_chirps[i]) if (swap_chirps[i] < CalZeroChirps) bounds.push_back(swap_chirps[i]);
+  if (bounds.size() < 4) tb_error($sformatf("only %0d updates applied", bounds.size()));
+  checked = 0;
+  for (int b = 2; b + 1 < bounds.size(); b++) begin
+    cal_block_figures(first + bounds[b], first + bounds[b+1], rms, mean, idle, idle_sd);
+    checked++;
+    if (abs_real(mean) > limit)
+      tb_error($sformatf(
+               "block of chirps %0d to %0d keeps a mean of %.1f kHz, limit %.1f kHz",
+               bounds[b],
+               bounds[b+1] - 1,
+               mean / 1e3,
+               limit / 1e3
+               ));
+  end
+  if (checked < 2) tb_error("fewer than 2 blocks after the third update");
   beat_enable = 1'b0;
 endtask
 
