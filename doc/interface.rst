@@ -393,14 +393,16 @@ Running error
 
 Per chirp the engine keeps a running phase error P. It is zero at the chirp's
 first accepted sample, and every later accepted sample adds its slope error,
-P = P + e_s. Its zero is the reference R, taken from the accepted samples
-before the predistortion window opens (k_m < -advance), while the loop is
-settled. These samples are counted in blocks of 32 from the chirp's first
-accepted sample, and R = floor(S / 32), where S is the sum of P over the most
-recent complete block. With fewer than 32 such samples, R is P at the last of
-them, and with none, R is zero. Averaging over a block keeps the noise of a
-single sample out of the reference, which a pass would otherwise learn as a
-frequency offset. Every accepted sample with k_m >= -advance has the
+P = P + e_s. Its zero is the reference R, taken from the accepted samples in
+the last 128 PFD cycles before the predistortion window opens
+(-advance - 128 <= k_m < -advance), when the loop has settled after the
+return. At one sample every 12 clocks that interval holds 32 samples. When
+all 32 are accepted, R = floor(S / 32), where S is the sum of their P. Otherwise
+R is P at the last accepted sample before the window, and with none, R is
+zero. Averaging over the interval keeps the noise of a single sample out of
+the reference, which a pass would otherwise learn as a frequency offset, and
+the interval ends at the window, so a short idle does not move it into the
+settling after the return. Every accepted sample with k_m >= -advance has the
 frequency error in table LSB
 
   e = floor((P - R) x ``CAL_SCALE`` / 2^16)
@@ -459,7 +461,9 @@ the K-th chirp's ramp has ended and its samples have been binned:
    ended in an update swap and cleared otherwise (a frozen pass clears it).
 
 Every pass that reaches step 2 or is discarded sets the pass-done flag and
-increments ``CAL_PASSES``.
+increments ``CAL_PASSES``. ``CAL_PASSES``, ``CAL_RMS``, ``CAL_MEAN`` and the
+result in ``CAL_STATUS`` change in the same clock, together with the flags of
+the pass.
 
 The previous-valid bit is also cleared when calibration is enabled, when
 ``CAL_CTRL.profile`` changes, on a commit and on any bus write or bus swap
