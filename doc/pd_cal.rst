@@ -125,8 +125,8 @@ eight register stages.
      - running error P and its offset P - R from the reference, partial
        products of k_m x ``pd_step``
    * - 2
-     - partial products of (P - R) x ``CAL_SCALE``, position x summed, block
-       sum and reference
+     - partial products of (P - R) x ``CAL_SCALE``, position x summed,
+       interval sum and count, reference
    * - 3
      - e = floor((P - R) x scale / 2^16), node i, fraction f = x[23:14] and
        the range test
@@ -160,11 +160,17 @@ sum should its ``adc`` bit be set.
 Reference
 ~~~~~~~~~
 
-A sample with k_m < -advance adds P to a 37-bit block sum and steps a 5-bit
-index, both cleared by the chirp's first accepted sample. While no block is
-complete, R takes P of each such sample; the 32nd sample of a block loads
-R = S[36:5], which is floor(S / 32), and from then on only complete blocks
-change R. The first sample of a chirp uses R = 0. R settles one clock after
+Stage 1 registers whether k_m lies before the window and whether it lies in
+the interval -advance - 128 <= k_m < -advance. A sample inside the interval
+adds P to a 37-bit sum S and steps a 6-bit count, both cleared by the
+chirp's first accepted sample. Every sample with k_m < -advance loads R with its P, except the one
+that brings the count to 32, which loads R = S[36:5], floor(S / 32). The
+monitor takes one sample per 12 clocks at most, four PFD cycles, so the
+128 cycles of the interval hold 32 samples at most, and the 32nd is the last
+sample before the window. An assertion checks that the count never passes
+32. So R is the interval mean when all 32 samples were accepted, P of the
+last sample before the window otherwise, and zero for a chirp with no such
+sample, since its first accepted sample clears R. R settles one clock after
 P, and samples reach ``imf_cal_acc`` at least two clocks apart, so every
 sample meets the reference of all the samples before it. After the window
 opens R holds for the rest of the chirp.
@@ -215,6 +221,24 @@ When another profile's window holds the RAM of the shadow or active bank,
 predistortion takes two slots in three, so by count the update takes about
 790 clocks, inside the limit of 900. A bus access adds one clock.
 
+Reporting
+~~~~~~~~~
+
+The rms, the mean and the converged decision stay in working registers until
+the pass ends. ``CAL_PASSES``, ``CAL_RMS``, ``CAL_MEAN``, the result and the
+previous-valid bit then change in one clock, with the pulses of the
+pass-done, converged and diverged flags: at the count check for a discarded
+pass, at the decision for a diverged or frozen pass, and in the clock that
+requests the swap for an update. An update stopped by a bus swap reports
+*none* in the clock it stops. A pass that a ``CAL_CTRL`` write or a commit
+ends reports nothing, even in the clock in which its result was due.
+Assertions in ``imf_cal`` check that these fields change only with the
+pass-done pulse and that each pulse counts one pass.
+
+You read the four registers one at a time, so a pass that ends between two
+of the reads shows some old fields and some new ones. Read ``CAL_PASSES``
+first and last, and read again when it changed.
+
 Why the update smooths
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -245,9 +269,12 @@ Widths the specification leaves open
    * - P - R
      - 32 bits signed
      - wraps
-   * - block sum
+   * - interval sum
      - 37 bits signed
      - cannot overflow
+   * - interval count
+     - 6 bits
+     - at most 32
    * - reference R
      - 32 bits signed
      - cannot overflow
@@ -274,8 +301,8 @@ P counts 2^-26 turn of the beat, so with the 2.5 ns delay line of the recipe
 one MHz of RF error is about 168,000 LSB and 32 bits hold +/-12.8 GHz. P
 follows the RF error from the chirp's first accepted sample, which a loop in
 lock keeps within several MHz, three orders of magnitude inside the range.
-R lies between the smallest and largest P of its block, so P - R needs no
-more bits than P.
+R lies between the smallest and largest P before the window, so P - R
+needs no more bits than P.
 
 A frozen pass reports the result *none*, because it changes no table. A pass
 with a slope count of zero reports a mean of zero, and a pass with a count of

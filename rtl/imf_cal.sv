@@ -132,7 +132,17 @@ module imf_cal
   logic swap_req_d;
   logic swap_req;
 
-  // Results
+  // Results of the pass, reported together when it ends
+  logic [CalRmsW-1:0] pass_rms_q;
+  logic [CalRmsW-1:0] pass_rms_d;
+  logic signed [CalMeanW-1:0] pass_mean_q;
+  logic signed [CalMeanW-1:0] pass_mean_d;
+  logic pass_conv_q;
+  logic pass_conv_d;
+  logic publish;
+  logic [1:0] publish_result;
+
+  // Reported results
   logic [CalRmsW-1:0] rms_q;
   logic [CalRmsW-1:0] rms_d;
   logic [CalRmsW-1:0] prev_rms_q;
@@ -355,21 +365,26 @@ module imf_cal
 
   // Run the pass
   always_comb begin
-    state_d      = state_q;
-    acc_clear    = 1'b0;
-    div_start    = 1'b0;
-    root_start   = 1'b0;
-    upd_start    = 1'b0;
-    upd_abort    = 1'b0;
-    swap_req_d   = 1'b0;
-    rms_d        = rms_q;
-    mean_d       = mean_q;
-    result_d     = result_q;
-    passes_d     = passes_q;
-    prev_valid_d = prev_valid_q;
-    div_flag_d   = 1'b0;
-    conv_flag_d  = 1'b0;
-    pass_flag_d  = 1'b0;
+    state_d        = state_q;
+    acc_clear      = 1'b0;
+    div_start      = 1'b0;
+    root_start     = 1'b0;
+    upd_start      = 1'b0;
+    upd_abort      = 1'b0;
+    swap_req_d     = 1'b0;
+    pass_rms_d     = pass_rms_q;
+    pass_mean_d    = pass_mean_q;
+    pass_conv_d    = pass_conv_q;
+    publish        = 1'b0;
+    publish_result = CalResNone;
+    rms_d          = rms_q;
+    mean_d         = mean_q;
+    result_d       = result_q;
+    passes_d       = passes_q;
+    prev_valid_d   = prev_valid_q;
+    div_flag_d     = 1'b0;
+    conv_flag_d    = 1'b0;
+    pass_flag_d    = 1'b0;
 
     unique case (state_q)
       StOff: begin
@@ -396,11 +411,10 @@ module imf_cal
       StDrain: begin
         if (!acc_busy) begin
           if (count < CntW'(cal_cfg_i.min_samples)) begin
-            result_d    = CalResDiscarded;
-            passes_d    = passes_q + PassW'(1);
-            pass_flag_d = 1'b1;
-            state_d     = StCollect;
-            acc_clear   = 1'b1;
+            publish        = 1'b1;
+            publish_result = CalResDiscarded;
+            state_d        = StCollect;
+            acc_clear      = 1'b1;
           end else begin
             div_start = 1'b1;
             state_d   = StDivide;
@@ -410,8 +424,8 @@ module imf_cal
       StDivide: begin
         if (!square_busy && !mean_busy) begin
           if (count == '0) begin
-            rms_d   = '0;
-            state_d = StDecide;
+            pass_rms_d = '0;
+            state_d    = StDecide;
           end else begin
             root_start = 1'b1;
             state_d    = StRoot;
@@ -420,34 +434,34 @@ module imf_cal
       end
       StRoot: begin
         if (root_done) begin
-          rms_d   = (root > RootW'(RmsMax)) ? RmsMax : root[CalRmsW-1:0];
-          state_d = StDecide;
+          pass_rms_d = (root > RootW'(RmsMax)) ? RmsMax : root[CalRmsW-1:0];
+          state_d    = StDecide;
         end
       end
       StDecide: begin
         if (mean_zero_q) begin
-          mean_d = '0;
+          pass_mean_d = '0;
         end else if (mean_high) begin
-          mean_d = MeanMax;
+          pass_mean_d = MeanMax;
         end else if (mean_low) begin
-          mean_d = MeanMin;
+          pass_mean_d = MeanMin;
         end else begin
-          mean_d = mean_wide_q[CalMeanW-1:0];
+          pass_mean_d = mean_wide_q[CalMeanW-1:0];
         end
-        passes_d    = passes_q + PassW'(1);
-        pass_flag_d = 1'b1;
-        conv_flag_d = rms_q < cal_cfg_i.conv_thr;
-        if (prev_valid_q && ({1'b0, rms_q} > {prev_rms_q, 1'b0})) begin
-          div_flag_d   = 1'b1;
-          swap_req_d   = 1'b1;
-          result_d     = CalResDiverged;
-          prev_valid_d = 1'b0;
-          state_d      = StStopped;
+        pass_conv_d = pass_rms_q < cal_cfg_i.conv_thr;
+        if (prev_valid_q && ({1'b0, pass_rms_q} > {prev_rms_q, 1'b0})) begin
+          publish        = 1'b1;
+          publish_result = CalResDiverged;
+          div_flag_d     = 1'b1;
+          swap_req_d     = 1'b1;
+          prev_valid_d   = 1'b0;
+          state_d        = StStopped;
         end else if (cal_cfg_i.freeze) begin
-          result_d     = CalResNone;
-          prev_valid_d = 1'b0;
-          state_d      = StCollect;
-          acc_clear    = 1'b1;
+          publish        = 1'b1;
+          publish_result = CalResNone;
+          prev_valid_d   = 1'b0;
+          state_d        = StCollect;
+          acc_clear      = 1'b1;
         end else begin
           upd_start = 1'b1;
           state_d   = StUpdate;
@@ -455,16 +469,18 @@ module imf_cal
       end
       StUpdate: begin
         if (pend && !pend_q) begin
-          upd_abort    = 1'b1;
-          result_d     = CalResNone;
-          prev_valid_d = 1'b0;
-          state_d      = StCollect;
-          acc_clear    = 1'b1;
+          publish        = 1'b1;
+          publish_result = CalResNone;
+          upd_abort      = 1'b1;
+          prev_valid_d   = 1'b0;
+          state_d        = StCollect;
+          acc_clear      = 1'b1;
         end else if (upd_done) begin
-          swap_req_d   = 1'b1;
-          result_d     = CalResUpdated;
-          prev_valid_d = 1'b1;
-          state_d      = StWaitSwap;
+          publish        = 1'b1;
+          publish_result = CalResUpdated;
+          swap_req_d     = 1'b1;
+          prev_valid_d   = 1'b1;
+          state_d        = StWaitSwap;
         end
       end
       StWaitSwap: begin
@@ -486,15 +502,31 @@ module imf_cal
       state_d    = StOff;
       upd_abort  = upd_busy;
       swap_req_d = 1'b0;
+      publish    = 1'b0;
+      div_flag_d = 1'b0;
     end else if (restart) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
       upd_abort    = upd_busy;
       swap_req_d   = 1'b0;
       prev_valid_d = 1'b0;
-      if (!en_q) begin
-        passes_d = '0;
+      publish      = 1'b0;
+      div_flag_d   = 1'b0;
+    end
+
+    // Report the ended pass in one clock, counts and flags with its results
+    if (publish) begin
+      result_d    = publish_result;
+      passes_d    = passes_q + PassW'(1);
+      pass_flag_d = 1'b1;
+      if (publish_result != CalResDiscarded) begin
+        rms_d       = pass_rms_d;
+        mean_d      = pass_mean_d;
+        conv_flag_d = pass_conv_d;
       end
+    end
+    if (restart && !en_q) begin
+      passes_d = '0;
     end
     if (pd_i.bus_touch[profile]) begin
       prev_valid_d = 1'b0;
@@ -504,6 +536,9 @@ module imf_cal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= StOff;
+      pass_rms_q      <= '0;
+      pass_mean_q     <= '0;
+      pass_conv_q     <= 1'b0;
       rms_q           <= '0;
       prev_rms_q      <= '0;
       prev_valid_q    <= 1'b0;
@@ -518,6 +553,9 @@ module imf_cal
       pass_flag_q     <= 1'b0;
     end else begin
       state_q      <= state_d;
+      pass_rms_q   <= pass_rms_d;
+      pass_mean_q  <= pass_mean_d;
+      pass_conv_q  <= pass_conv_d;
       rms_q        <= rms_d;
       prev_valid_q <= prev_valid_d;
       mean_q       <= mean_d;
@@ -532,7 +570,7 @@ module imf_cal
         mean_zero_q     <= slope_count == '0;
       end
       if (state_q == StDecide) begin
-        prev_rms_q <= rms_q;
+        prev_rms_q <= pass_rms_q;
       end
     end
   end
@@ -583,6 +621,11 @@ module imf_cal
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
+  `IMF_ASSERT(
+      ReportTogether,
+      ((rms_d != rms_q) || (mean_d != mean_q) || (result_d != result_q) || (div_flag_d || conv_flag_d)) |-> pass_flag_d)
+  `IMF_ASSERT(PassCountsWithFlag, (passes_d != passes_q) |-> pass_flag_d || (restart && !en_q))
+  `IMF_ASSERT(FlagCountsPass, pass_flag_d |-> passes_d == passes_q + PassW'(1))
   `IMF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

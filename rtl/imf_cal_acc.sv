@@ -33,8 +33,11 @@ module imf_cal_acc
   localparam int unsigned KmW = KW + 1;
   localparam int unsigned PosW = KmW + PdStepW;
   localparam int unsigned HalfW = 16;
-  localparam int unsigned RefBlockW = 5;
-  localparam int unsigned BlockSumW = CalAccW + RefBlockW;
+  localparam int unsigned RefShift = 5;
+  localparam int unsigned RefCountW = RefShift + 1;
+  localparam int unsigned RefSpan = 128;
+  localparam logic [RefCountW-1:0] RefFull = RefCountW'(1) << RefShift;
+  localparam int unsigned RefSumW = CalAccW + RefShift;
   localparam int unsigned ScaleProdW = CalAccW + CalScaleW;
   localparam int unsigned WideW = ErrW + PdStepW + 1;
   localparam int unsigned MagW2 = ErrW - 1;
@@ -72,9 +75,11 @@ module imf_cal_acc
   logic signed [        CalAccW-1:0] phase_err_d;
   logic signed [        CalAccW-1:0] dev_d;
   logic                              s0_before;
+  logic                              s0_in_ref;
   logic                              s1_valid_q;
   logic                              s1_first_q;
   logic                              s1_before_q;
+  logic                              s1_in_ref_q;
   logic signed [        CalAccW-1:0] s1_dev_q;
   logic                              s1_adc_q;
   logic                              s1_counted_q;
@@ -83,13 +88,11 @@ module imf_cal_acc
   logic        [      KmW+HalfW-1:0] s1_pos_low_q;
   logic        [      KmW+HalfW-1:0] s1_pos_high_q;
 
-  // Reference from blocks of pre-window samples
-  logic        [      RefBlockW-1:0] blk_index_q;
-  logic        [      RefBlockW-1:0] blk_index;
-  logic signed [      BlockSumW-1:0] blk_sum_q;
-  logic signed [      BlockSumW-1:0] blk_sum_d;
-  logic                              blk_full_q;
-  logic                              blk_full;
+  // Reference from the interval before the window
+  logic        [      RefCountW-1:0] ref_count_q;
+  logic        [      RefCountW-1:0] ref_count_d;
+  logic signed [        RefSumW-1:0] ref_sum_q;
+  logic signed [        RefSumW-1:0] ref_sum_d;
   logic signed [        CalAccW-1:0] ref_q;
 
   // Stage 2, scale partials and position sum
@@ -194,7 +197,7 @@ module imf_cal_acc
   // Keep the fields and product bits that binning does not use
   logic                              unused_bits;
   assign unused_bits = ^{mon_i.ended, mon_i.phase, mon_i.mag, mon_i.profile, mon_i.chirp,
-                         err_wide[CalScaleW-1:0], blk_sum_d[RefBlockW-1:0], weight_wide[WeightShift-1:0],
+                         err_wide[CalScaleW-1:0], ref_sum_d[RefShift-1:0], weight_wide[WeightShift-1:0],
                          low_wide[NodeWideW-1:CalAccW+PdInterpW], low_wide[PdInterpW-1:0],
                          high_wide[NodeWideW-1:CalAccW+PdInterpW], high_wide[PdInterpW-1:0]};
 
@@ -221,6 +224,7 @@ module imf_cal_acc
 
   // Running error from the chirp's first accepted sample, and its offset from the reference
   assign s0_before = s0_km_q < -$signed(KmW'(advance_i));
+  assign s0_in_ref = s0_km_q >= -$signed(KmW'(advance_i)) - $signed(KmW'(RefSpan));
 
   always_comb begin
     phase_err_d = phase_err_q + CalAccW'(s0_slope_q);
@@ -240,6 +244,7 @@ module imf_cal_acc
       s1_valid_q    <= 1'b0;
       s1_first_q    <= 1'b0;
       s1_before_q   <= 1'b0;
+      s1_in_ref_q   <= 1'b0;
       s1_dev_q      <= '0;
       s1_adc_q      <= 1'b0;
       s1_counted_q  <= 1'b0;
@@ -253,6 +258,7 @@ module imf_cal_acc
         phase_err_q   <= phase_err_d;
         s1_first_q    <= s0_first_q;
         s1_before_q   <= s0_before;
+        s1_in_ref_q   <= s0_before && s0_in_ref;
         s1_dev_q      <= dev_d;
         s1_adc_q      <= s0_adc_q;
         s1_counted_q  <= s0_counted_q;
@@ -264,31 +270,34 @@ module imf_cal_acc
     end
   end
 
-  // Sum P over blocks of 32 pre-window samples and latch each full block's mean
-  // The reference settles one clock after P, before the next sample reaches stage 1.
-  assign blk_index = s1_first_q ? '0 : blk_index_q;
-  assign blk_full  = !s1_first_q && blk_full_q;
-  assign blk_sum_d = ((blk_index == '0) ? '0 : blk_sum_q) + BlockSumW'(phase_err_q);
+  // Sum P over the interval's samples, the mean once all 32 are in, else the last P
+  // The interval ends at the window and holds at most 32 samples, so its 32nd is the
+  // last sample before the window. The reference settles one clock after P, before
+  // the next sample reaches stage 1.
+  always_comb begin
+    ref_count_d = s1_first_q ? '0 : ref_count_q;
+    ref_sum_d   = s1_first_q ? '0 : ref_sum_q;
+    if (s1_in_ref_q) begin
+      ref_count_d = ref_count_d + RefCountW'(1);
+      ref_sum_d   = ref_sum_d + RefSumW'(phase_err_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blk_index_q <= '0;
-      blk_sum_q   <= '0;
-      blk_full_q  <= 1'b0;
+      ref_count_q <= '0;
+      ref_sum_q   <= '0;
       ref_q       <= '0;
     end else if (s1_valid_q) begin
-      blk_index_q <= blk_index;
-      blk_full_q  <= blk_full;
+      ref_count_q <= ref_count_d;
+      ref_sum_q   <= ref_sum_d;
       if (s1_first_q) begin
         ref_q <= '0;
       end
       if (s1_before_q) begin
-        blk_index_q <= blk_index + RefBlockW'(1);
-        blk_sum_q   <= blk_sum_d;
-        if (blk_index == '1) begin
-          blk_full_q <= 1'b1;
-          ref_q      <= blk_sum_d[BlockSumW-1:RefBlockW];
-        end else if (!blk_full) begin
+        if (s1_in_ref_q && (ref_count_d == RefFull)) begin
+          ref_q <= ref_sum_d[RefSumW-1:RefShift];
+        end else begin
           ref_q <= phase_err_q;
         end
       end
@@ -624,6 +633,7 @@ module imf_cal_acc
   `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
   `IMF_ASSERT(SampleSpacing, sample_i |-> !s0_valid_q)
   `IMF_ASSERT(RefSettledForSample, s0_valid_q |-> !s1_valid_q)
+  `IMF_ASSERT(RefIntervalAtMostFull, s1_valid_q && s1_in_ref_q |-> ref_count_d <= RefFull)
   `IMF_ASSERT(RefHeldAfterWindow, s1_valid_q && !s1_first_q && !s1_before_q |=> $stable(ref_q))
   `IMF_ASSERT(BinnedNodeInRange, rmw_q != RmwIdle |-> rmw_index_q != PdIdxW'(PdEntries - 1))
 
