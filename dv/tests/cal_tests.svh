@@ -272,10 +272,16 @@ task automatic cal_status_report(string where, output logic [31:0] status, outpu
   logic [31:0] rms;
   logic [31:0] mean;
   logic [31:0] count;
-  apb_read(RegCalStatus, status);
-  apb_read(RegCalRms, rms);
-  apb_read(RegCalMean, mean);
-  apb_read(RegCalPasses, count);
+  logic [31:0] count_after;
+
+  // Read again when a pass ended between the reads, so the four agree
+  do begin
+    apb_read(RegCalPasses, count);
+    apb_read(RegCalStatus, status);
+    apb_read(RegCalRms, rms);
+    apb_read(RegCalMean, mean);
+    apb_read(RegCalPasses, count_after);
+  end while (count_after != count);
   passes = int'(count[15:0]);
   $display("  %s: passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB, status 0x%0h", where,
            passes, rms[17:0], real'(rms[17:0]) * 0.152587890625, real'($signed(mean)) / 256.0,
