@@ -359,7 +359,7 @@ double-precision ``atan2(Q, I)`` for every vector whose magnitude is above
 within 1 LSB of the threshold may go either way.
 
 Let k be the sample's ramp-relative index at arrival and
-k_m = k - ``MON_LATENCY`` the index of the RF it measured. For an accepted
+k_m = k - ``MON_LATENCY.cycles`` the index of the RF it measured. For an accepted
 sample that is not the first accepted sample of its chirp, the slope error is
 a signed value with 8 fraction bits (units of 2^-8 phase LSB):
 
@@ -402,10 +402,21 @@ R is P at the last accepted sample before the window, and with none, R is
 zero. Averaging over the interval keeps the noise of a single sample out of
 the reference, which a pass would otherwise learn as a frequency offset, and
 the interval ends at the window, so a short idle does not move it into the
-settling after the return. Every accepted sample with k_m >= -advance has the
-frequency error in table LSB
+settling after the return.
 
-  e = floor((P - R) x ``CAL_SCALE`` / 2^16)
+The delay from the RF to the monitor is in general not a whole number of PFD
+cycles. A sample then measures the RF d = ``MON_LATENCY.fraction`` / 16 of a
+PFD cycle later than ramp cycle k_m. In idle, where R is taken, that makes no
+difference, but on the ramp the sample sees the frequency higher by d times
+the slope, which a pass would learn as a constant offset. Ramp samples
+(k_m >= 0) therefore subtract
+
+  c = floor(``MON_LATENCY.fraction`` x ``CAL_BEAT_NOM`` / 2^12)
+
+from P, and c = 0 for k_m < 0. Every accepted sample with k_m >= -advance has
+the frequency error in table LSB
+
+  e = floor((P - R - c) x ``CAL_SCALE`` / 2^16)
 
 Binning
 ~~~~~~~
@@ -692,8 +703,8 @@ the value given, others to zero.
    * - 0x074
      - MON_LATENCY
      - RW
-     - 7:0 delay from RF to the monitor's input (delay line and ADC) in PFD
-       cycles
+     - 7:0 ``cycles``, 11:8 ``fraction``: delay from RF to the monitor's
+       input (delay line and ADC) in PFD cycles and sixteenths of a PFD cycle
    * - 0x080
      - PD_SWAP
      - WO
