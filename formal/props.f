@@ -1,2 +1,4 @@
 ${IMF_ROOT}/formal/imf_apb_props.sv
+${IMF_ROOT}/formal/imf_pd_props.sv
+${IMF_ROOT}/formal/imf_mash_props.sv
 ${IMF_ROOT}/formal/imf_props_bind.sv

@@ -26,8 +26,13 @@ def main():
             text = handle.read()
         mode = re.search(r"^mode\s+(\w+)", text, re.M)
         depth = re.search(r"^depth\s+(\d+)", text, re.M)
-        kind = f"{mode.group(1) if mode else '?'} to depth " \
-               f"{depth.group(1) if depth else '?'}"
+        mode = mode.group(1) if mode else "?"
+        depth = depth.group(1) if depth else "?"
+        # A prove run is unbounded; its depth is that of the induction
+        if mode == "prove":
+            kind = f"k-induction of depth {depth}, unbounded"
+        else:
+            kind = f"{mode} to depth {depth}, bounded"
         print(f"formal: {name} ({kind})", flush=True)
 
         # Run from the file's folder, where its source paths start
@@ -56,7 +61,8 @@ def main():
                  f"exit {code}")
             print(f"FAIL   {name}  {reason}, log {log}")
             for line in lines:
-                if "failed assertion" in line or "ERROR" in line:
+                if "Assert failed" in line or "failed assertion" in line \
+                        or "ERROR" in line:
                     print(f"       {line.split('] ')[-1]}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -1,0 +1,27 @@
+# Table bank ownership and swaps, k-induction of depth 12
+
+[options]
+mode prove
+depth 12
+multiclock off
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_pd_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv rtl/imf_pd.sv rtl/imf_mash.sv formal/imf_apb_props.sv formal/imf_pd_props.sv formal/imf_mash_props.sv formal/imf_props_bind.sv formal/imf_pd_fv.sv
+prep -top imf_pd_fv
+
+[files]
+rtl/imf_pkg.sv ../rtl/imf_pkg.sv
+rtl/imf_assert.svh ../rtl/imf_assert.svh
+rtl/imf_ram_sp.sv ../rtl/imf_ram_sp.sv
+rtl/imf_regs_tab.sv ../rtl/imf_regs_tab.sv
+rtl/imf_regs.sv ../rtl/imf_regs.sv
+rtl/imf_pd.sv ../rtl/imf_pd.sv
+rtl/imf_mash.sv ../rtl/imf_mash.sv
+formal/imf_apb_props.sv imf_apb_props.sv
+formal/imf_pd_props.sv imf_pd_props.sv
+formal/imf_mash_props.sv imf_mash_props.sv
+formal/imf_props_bind.sv imf_props_bind.sv
+formal/imf_pd_fv.sv imf_pd_fv.sv
