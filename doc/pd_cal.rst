@@ -120,16 +120,16 @@ eight register stages.
    * - Stage
      - Work
    * - 0
-     - capture, k_m = k - ``MON_LATENCY``
+     - capture, k_m = k - ``MON_LATENCY.cycles``, e_s - c for k_m >= 0
    * - 1
-     - running error P and its offset P - R from the reference, partial
+     - running error P and its offset P - R - c from the reference, partial
        products of k_m x ``pd_step``
    * - 2
-     - partial products of (P - R) x ``CAL_SCALE``, position x summed,
+     - partial products of (P - R - c) x ``CAL_SCALE``, position x summed,
        interval sum and count, reference
    * - 3
-     - e = floor((P - R) x scale / 2^16), node i, fraction f = x[23:14] and
-       the range test
+     - e = floor((P - R - c) x scale / 2^16), node i, fraction f = x[23:14]
+       and the range test
    * - 4
      - e saturated to 20 bits
    * - 5
@@ -153,9 +153,18 @@ G[i] has been read. A sample with f = 0 still writes G[i+1], with a weight of
 zero. A node whose valid bit is clear reads as zero, and the valid bits clear
 in one clock when a pass starts.
 
-Stage 1 forms P and P - R side by side, the second as one three-input add.
-A sample before the window carries e = 0, so it adds nothing to the square
-sum should its ``adc`` bit be set.
+Stage 1 forms P and P - R - c side by side, the second as one three-input
+add of P, e_s - c and -R. The capture stage forms e_s - c for a sample with
+k_m >= 0 and passes e_s unchanged otherwise, so c costs no add in stage 1.
+The first accepted sample of a chirp has P = R = 0 and e_s = 0, so its offset
+is the captured value itself, -c on the ramp and zero before it. A sample
+before the window carries e = 0, so it adds nothing to the square sum should
+its ``adc`` bit be set.
+
+``imf_cal`` forms c = floor(``MON_LATENCY.fraction`` x ``CAL_BEAT_NOM`` /
+2^12) from registered copies of both fields and registers it, two clocks
+after a write. The 5 x 32 product is one multiply stage, and bits 36:12 of it
+are the 25-bit c.
 
 Reference
 ~~~~~~~~~

@@ -182,6 +182,8 @@ Values passed on
        the zero.
    * - ``cal_cfg_o.chirps``
      - ``CAL_CTRL.chirps``, with a zero replaced by 1 here
+   * - ``mon_cfg_o.latency``, ``mon_cfg_o.latency_frac``
+     - ``MON_LATENCY.cycles`` and ``MON_LATENCY.fraction``
    * - ``park_o``
      - ``PARK`` bits 30:0
    * - ``pd_req_o``

@@ -28,6 +28,7 @@ module imf_cal
   localparam int unsigned SlopeSumW = 48;
   localparam int unsigned RootW = SqSumW / 2;
   localparam int unsigned PassW = 16;
+  localparam int unsigned CorrProdW = BeatNomW + MonLatFracW + 1;
   // The monitor hands each sample over exactly MonPipeLat clocks after it
   // arrives, so chirp events delayed by the same amount meet the samples of
   // their own clock.
@@ -65,6 +66,10 @@ module imf_cal
   logic [ProfileW-1:0] profile_q;
   logic [PdStepW-1:0] step_q;
   logic signed [CalScaleW-1:0] scale_q;
+  logic [MonLatFracW-1:0] frac_q;
+  logic signed [BeatNomW-1:0] beat_nom_q;
+  logic signed [CorrProdW-1:0] corr_prod;
+  logic signed [MonCorrW-1:0] corr_q;
   logic [CalMuW-1:0] mu_q;
   logic restart;
 
@@ -178,16 +183,25 @@ module imf_cal
     end
   end
 
+  // Latency correction, c = floor(fraction x beat_nom / 2^12)
+  assign corr_prod = $signed({1'b0, frac_q}) * beat_nom_q;
+
   // Register the datapath settings, which change only between passes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q  <= '0;
-      scale_q <= '0;
-      mu_q    <= '0;
+      step_q     <= '0;
+      scale_q    <= '0;
+      frac_q     <= '0;
+      beat_nom_q <= '0;
+      corr_q     <= '0;
+      mu_q       <= '0;
     end else begin
-      step_q  <= prof_i[profile].pd_step;
-      scale_q <= cal_cfg_i.scale;
-      mu_q    <= cal_cfg_i.mu_shift;
+      step_q     <= prof_i[profile].pd_step;
+      scale_q    <= cal_cfg_i.scale;
+      frac_q     <= mon_cfg_i.latency_frac;
+      beat_nom_q <= cal_cfg_i.beat_nom;
+      corr_q     <= corr_prod[CorrProdW-1:MonCorrShift];
+      mu_q       <= cal_cfg_i.mu_shift;
     end
   end
 
@@ -262,6 +276,7 @@ module imf_cal
       .counted_i    (counted_q && !event_out.start),
       .advance_i    (advance_i),
       .latency_i    (mon_cfg_i.latency),
+      .corr_i       (corr_q),
       .scale_i      (scale_q),
       .step_i       (step_q),
       .clear_i      (acc_clear),
@@ -608,9 +623,9 @@ module imf_cal
   assign flag_conv_o = conv_flag_q;
   assign flag_pass_o = pass_flag_q;
 
-  // Keep the fields other units use
+  // Keep the fields other units use and the bits c drops
   logic unused_cfg;
-  assign unused_cfg = ^{cal_cfg_i.beat_nom, mon_cfg_i.min_mag, mon_cfg_i.max_gap, root_busy, pd_i.sel,
+  assign unused_cfg = ^{corr_prod[MonCorrShift-1:0], mon_cfg_i.min_mag, mon_cfg_i.max_gap, root_busy, pd_i.sel,
                         square_done, square_rem_nonzero, mean_done,
                         rec_i.frame_start, rec_i.frame_end, rec_i.k, rec_i.adc, rec_i.chirp};
 

@@ -15,6 +15,7 @@ module imf_cal_acc
     input  logic                         counted_i,
     input  logic         [ AdvanceW-1:0] advance_i,
     input  logic         [  MonLatW-1:0] latency_i,
+    input  logic signed  [ MonCorrW-1:0] corr_i,
     input  logic signed  [CalScaleW-1:0] scale_i,
     input  logic         [  PdStepW-1:0] step_i,
     input  logic                         clear_i,
@@ -32,6 +33,7 @@ module imf_cal_acc
 
   localparam int unsigned KmW = KW + 1;
   localparam int unsigned PosW = KmW + PdStepW;
+  localparam int unsigned SlopeCorrW = (SlopeErrW > MonCorrW ? SlopeErrW : MonCorrW) + 1;
   localparam int unsigned HalfW = 16;
   localparam int unsigned RefShift = 5;
   localparam int unsigned RefCountW = RefShift + 1;
@@ -63,11 +65,13 @@ module imf_cal_acc
   } rmw_e;
 
   // Stage 0, capture
+  logic signed [            KmW-1:0] km;
   logic                              s0_valid_q;
   logic                              s0_first_q;
   logic                              s0_adc_q;
   logic                              s0_counted_q;
   logic signed [      SlopeErrW-1:0] s0_slope_q;
+  logic signed [     SlopeCorrW-1:0] s0_slope_corr_q;
   logic signed [            KmW-1:0] s0_km_q;
 
   // Stage 1, running error, its offset from the reference and position partials
@@ -202,22 +206,31 @@ module imf_cal_acc
                          high_wide[NodeWideW-1:CalAccW+PdInterpW], high_wide[PdInterpW-1:0]};
 
   // Capture accepted samples with their measured index
+  // A ramp sample also carries e_s - c, so that stage 1 forms P - R - c with
+  // the same three-input add as P - R.
+  assign km = KmW'(mon_i.k) - KmW'(latency_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s0_valid_q   <= 1'b0;
-      s0_first_q   <= 1'b0;
-      s0_adc_q     <= 1'b0;
-      s0_counted_q <= 1'b0;
-      s0_slope_q   <= '0;
-      s0_km_q      <= '0;
+      s0_valid_q      <= 1'b0;
+      s0_first_q      <= 1'b0;
+      s0_adc_q        <= 1'b0;
+      s0_counted_q    <= 1'b0;
+      s0_slope_q      <= '0;
+      s0_slope_corr_q <= '0;
+      s0_km_q         <= '0;
     end else begin
       s0_valid_q <= sample_i && mon_i.accepted;
       if (sample_i) begin
-        s0_first_q   <= mon_i.first;
-        s0_adc_q     <= mon_i.adc;
-        s0_counted_q <= counted_i;
-        s0_slope_q   <= mon_i.slope_err;
-        s0_km_q      <= KmW'(mon_i.k) - KmW'(latency_i);
+        s0_first_q      <= mon_i.first;
+        s0_adc_q        <= mon_i.adc;
+        s0_counted_q    <= counted_i;
+        s0_slope_q      <= mon_i.slope_err;
+        s0_slope_corr_q <= SlopeCorrW'(mon_i.slope_err);
+        if (!km[KmW-1]) begin
+          s0_slope_corr_q <= SlopeCorrW'(mon_i.slope_err) - SlopeCorrW'(corr_i);
+        end
+        s0_km_q <= km;
       end
     end
   end
@@ -226,12 +239,13 @@ module imf_cal_acc
   assign s0_before = s0_km_q < -$signed(KmW'(advance_i));
   assign s0_in_ref = s0_km_q >= -$signed(KmW'(advance_i)) - $signed(KmW'(RefSpan));
 
+  // P and R are zero at the first sample, and so is its e_s
   always_comb begin
     phase_err_d = phase_err_q + CalAccW'(s0_slope_q);
-    dev_d       = phase_err_q + CalAccW'(s0_slope_q) - ref_q;
+    dev_d       = phase_err_q + CalAccW'(s0_slope_corr_q) - ref_q;
     if (s0_first_q) begin
       phase_err_d = '0;
-      dev_d       = '0;
+      dev_d       = CalAccW'(s0_slope_corr_q);
     end
     if (s0_before) begin
       dev_d = '0;
@@ -632,6 +646,7 @@ module imf_cal_acc
   `IMF_ASSERT(RmwFreeForSample, s7_bin_q |-> rmw_q == RmwIdle)
   `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
   `IMF_ASSERT(SampleSpacing, sample_i |-> !s0_valid_q)
+  `IMF_ASSERT(FirstHasNoError, sample_i && mon_i.accepted && mon_i.first |-> mon_i.slope_err == '0)
   `IMF_ASSERT(RefSettledForSample, s0_valid_q |-> !s1_valid_q)
   `IMF_ASSERT(RefIntervalAtMostFull, s1_valid_q && s1_in_ref_q |-> ref_count_d <= RefFull)
   `IMF_ASSERT(RefHeldAfterWindow, s1_valid_q && !s1_first_q && !s1_before_q |=> $stable(ref_q))

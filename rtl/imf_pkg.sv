@@ -59,6 +59,9 @@ package imf_pkg;
   localparam int unsigned MinMagW = 16;
   localparam int unsigned MaxGapW = 8;
   localparam int unsigned MonLatW = 8;
+  localparam int unsigned MonLatFracW = 4;
+  localparam int unsigned MonCorrShift = 12;
+  localparam int unsigned MonCorrW = BeatNomW + MonLatFracW + 1 - MonCorrShift;
   localparam int unsigned CalScaleW = 16;
   localparam int unsigned CalScaleFracW = 8;
   localparam int unsigned CalAccW = 32;
@@ -225,9 +228,10 @@ package imf_pkg;
   } imf_cal_cfg_t;
 
   typedef struct packed {
-    logic [MinMagW-1:0] min_mag;
-    logic [MaxGapW-1:0] max_gap;
-    logic [MonLatW-1:0] latency;
+    logic [MinMagW-1:0]     min_mag;
+    logic [MaxGapW-1:0]     max_gap;
+    logic [MonLatW-1:0]     latency;
+    logic [MonLatFracW-1:0] latency_frac;
   } imf_mon_cfg_t;
 
   // Monitor output toward calibration, one per accepted or rejected sample

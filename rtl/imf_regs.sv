@@ -145,7 +145,7 @@ module imf_regs
       RwCalConvThr:    return ones(CalRmsW);
       RwCalMinSamples: return ones(LenW);
       RwMonCfg:        return ones(MinMagW + MaxGapW);
-      RwMonLatency:    return ones(MonLatW);
+      RwMonLatency:    return ones(MonLatW + MonLatFracW);
       default:         return '0;
     endcase
   endfunction
@@ -692,9 +692,10 @@ module imf_regs
 
   // Monitor settings
   always_comb begin
-    mon_cfg_o.min_mag = rw_q[RwMonCfg][MinMagW-1:0];
-    mon_cfg_o.max_gap = rw_q[RwMonCfg][MinMagW+:MaxGapW];
-    mon_cfg_o.latency = rw_q[RwMonLatency][MonLatW-1:0];
+    mon_cfg_o.min_mag      = rw_q[RwMonCfg][MinMagW-1:0];
+    mon_cfg_o.max_gap      = rw_q[RwMonCfg][MinMagW+:MaxGapW];
+    mon_cfg_o.latency      = rw_q[RwMonLatency][MonLatW-1:0];
+    mon_cfg_o.latency_frac = rw_q[RwMonLatency][MonLatW+:MonLatFracW];
   end
 
   // Take PPROT and the byte lane bits without decoding them
