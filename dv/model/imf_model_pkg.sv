@@ -770,7 +770,7 @@ package imf_model_pkg;
             rdata = mon_cfg;
           end
           RegMonLatency: begin
-            if (write) mon_latency = merge(mon_latency, wdata, bytes, 32'hFF);
+            if (write) mon_latency = merge(mon_latency, wdata, bytes, 32'hFFF);
             rdata = mon_latency;
           end
           RegPdSwap: begin
