@@ -145,11 +145,14 @@ def candidates(rtl):
                     in_reset = True
                 elif in_reset and re.search(r"\belse\b", code):
                     in_reset = False
+                # A line that closes an assertion is still part of it
+                inside = depth > 0
                 if re.search(r"`IMF_(ASSERT|COVER)|\bassert\b|\bcover\b",
                              code):
                     depth = 0
                 depth += code.count("(") - code.count(")")
-                if depth > 0 or in_reset or any(f[0] for f in skipping) or \
+                if inside or depth > 0 or in_reset or \
+                        any(f[0] for f in skipping) or \
                         not code.strip() or SKIP_LINE.search(code) or \
                         re.search(r"\|->|\|=>|##|\$past|\$stable", code):
                     depth = max(depth, 0)
