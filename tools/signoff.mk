@@ -1,0 +1,131 @@
+# Sign-off of the synthesized netlist with eqcheck and Poppy
+
+SIGNOFF_PLATFORM = $(if $(PLATFORM_DIR),$(PLATFORM_DIR),$(FLOW_HOME)/platforms/asap7)
+SIGNOFF_LIB_DIR = $(SIGNOFF_PLATFORM)/lib/NLDM
+SIGNOFF_CELL_LIBS = $(addprefix $(SIGNOFF_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SIGNOFF_MACROS := fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32
+SIGNOFF_MACRO_LIBS = $(patsubst %,$(SIGNOFF_LIB_DIR)/%.lib,$(SIGNOFF_MACROS))
+
+# eqcheck works in EQCHECK_DIR and reads its inputs from in/ below it
+EQCHECK_DIR := $(BUILD)/eqcheck
+EQCHECK_NETLIST := $(EQCHECK_DIR)/in/$(TOP).v
+EQCHECK_CLOCKS := clk_i
+# Name the reset, without which the whole design ends with no answer
+EQCHECK_RESET := rst_ni: 0
+EQCHECK_RESET_CYCLES := 2
+EQCHECK_WALL ?= 3600
+EQCHECK_THREADS ?= $(BUILD_THREADS)
+
+# Gate-level runs of the top-level bench
+GATESIM_DIR := $(BUILD)/gatesim
+GATESIM_TEST ?= recipe
+GATESIM_XTEST ?= reset_midframe
+GATESIM_SEED ?= 1
+GATESIM_TIMEOUT ?= 1800
+GATESIM_CELLS = $(wildcard $(SIGNOFF_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(SIGNOFF_PLATFORM)/verilog/stdcell/empty.v
+GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) --cache $(GATESIM_DIR)/cache -nospecify \
+  $(addprefix -v ,$(GATESIM_CELLS)) -f $(IMF_ROOT)/dv/gate/imf_gate.f
+GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_gate_xcheck.sv
+
+.PHONY: eqcheck gatesim signoff-netlist
+
+# Synthesize the macro build with its inner stages, below eqcheck's folder
+signoff-netlist: synth-env check-rtl
+	@rm -rf $(EQCHECK_DIR)
+	@mkdir -p $(EQCHECK_DIR)/in
+	@echo "signoff: synthesizing $(TOP), log in $(EQCHECK_DIR)/synth.log"
+	@$(SYNTH_ENV) SYNTH_TOP=$(TOP) SYNTH_OUT=$(EQCHECK_DIR)/in \
+	  $(GATESYN) $(SYNTH_SCRIPT) > $(EQCHECK_DIR)/synth.log 2>&1 || \
+	  { tail -20 $(EQCHECK_DIR)/synth.log; echo "signoff: synthesis FAILED"; exit 1; }
+	@test -s $(EQCHECK_NETLIST) && test -s $(EQCHECK_DIR)/in/stages/hints.lec || \
+	  { echo "signoff: FAILED, synthesis left no netlist or no stages"; exit 1; }
+	@echo "signoff: netlist $(EQCHECK_NETLIST)"
+
+# Prove the whole netlist equal to the RTL, with the macros compared at their pins
+eqcheck: signoff-netlist
+	@for lib in $(SIGNOFF_CELL_LIBS) $(SIGNOFF_MACRO_LIBS); do \
+	  test -f $$lib || { echo "eqcheck: FAILED, $$lib is missing"; exit 1; }; \
+	done
+	@echo "eqcheck: writing the reference of $(TOP)"
+	@cd $(EQCHECK_DIR) && $(GATESYN) ref --top $(TOP) -D IMF_ASAP7_MACROS=1 \
+	  --ignore-assertions $(addprefix --lib ,$(SIGNOFF_MACRO_LIBS)) \
+	  --findings in/ref.findings -o in/ref.v -f $(RTL_LIST) > ref.log 2>&1 || \
+	  { tail -20 $(EQCHECK_DIR)/ref.log; echo "eqcheck: FAILED, no reference"; exit 1; }
+	@cd $(EQCHECK_DIR) && test -s in/ref.v && test -f in/ref.v.boxes || \
+	  { echo "eqcheck: FAILED, the reference or its boxes are missing"; exit 1; }
+	@cd $(EQCHECK_DIR) && ! grep -q '^stop' in/ref.findings || \
+	  { grep '^stop' in/ref.findings; echo "eqcheck: FAILED, the reference stopped"; exit 1; }
+	@cd $(EQCHECK_DIR) && grep -E '^(x|z|undriven|latch|full_case|parallel_case) ' \
+	  in/ref.findings | sed 's/^/eqcheck: reference finding, held to golden_x free: /' || true
+	@# Write the job from the real folder, since eqcheck refuses linked paths
+	@cd -P $(EQCHECK_DIR) && { \
+	  libs=; for lib in $(SIGNOFF_CELL_LIBS) $(SIGNOFF_MACRO_LIBS); do \
+	    libs="$$libs'$$(readlink -f $$lib)', "; done; \
+	  clocks=; for clock in $(EQCHECK_CLOCKS); do clocks="$$clocks'$$clock', "; done; \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/$(TOP).v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: [$${libs%, }]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [$${clocks%, }]"; \
+	  echo "reset: {$(EQCHECK_RESET)}"; \
+	  echo "reset_cycles: $(EQCHECK_RESET_CYCLES)"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(EQCHECK_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > job.yaml
+	@echo "eqcheck: proving $(TOP), budget $(EQCHECK_WALL) s, log in $(EQCHECK_DIR)/eqcheck.out"
+	@cd -P $(EQCHECK_DIR) && start=$$(date +%s); \
+	  $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  grep -v 'the search is at work' eqcheck.out | tail -8 | sed 's/^/    /'; \
+	  case $$status in \
+	    0) echo "eqcheck: PASSED, $(TOP) is equivalent to the RTL, $$seconds s";; \
+	    1) echo "eqcheck: FAILED, not equivalent (exit 1), $$seconds s";; \
+	    2) echo "eqcheck: FAILED, no answer within the budget (exit 2), $$seconds s";; \
+	    3) echo "eqcheck: FAILED, the netlist was refused (exit 3)";; \
+	    4) echo "eqcheck: FAILED, the job, a library or the reference was refused (exit 4)";; \
+	    *) echo "eqcheck: FAILED, the tool could not run (exit $$status)";; \
+	  esac; \
+	  test $$status -eq 0
+
+# Run one top-level test on the netlist, then a run from X that checks the
+# control outputs on every clock after each reset release
+gatesim: signoff-netlist check-tb
+	@for file in $(GATESIM_CELLS); do \
+	  test -f $$file || { echo "gatesim: FAILED, cell model $$file is missing"; exit 1; }; \
+	done
+	@mkdir -p $(GATESIM_DIR)
+	@status=0; for run in test xstart; do \
+	  if [ $$run = test ]; then name=$(GATESIM_TEST); extra=; \
+	  else name=$(GATESIM_XTEST); extra=$(GATESIM_XCHECK); fi; \
+	  log=$(GATESIM_DIR)/$$run.log; \
+	  echo "gatesim: $$run, test $$name seed $(GATESIM_SEED), log in $$log"; \
+	  timeout $(GATESIM_TIMEOUT) $(GATESIM_RUN) $$extra $(EQCHECK_NETLIST) \
+	    -f $(TB_LIST) --top $(TB_TOP) --seed $(GATESIM_SEED) \
+	    +TEST=$$name +SEED=$(GATESIM_SEED) > $$log 2>&1; rc=$$?; \
+	  grep -E '^(TEST|SCOREBOARD|XCHECK)' $$log | sed 's/^/    /'; \
+	  verdict=PASSED; \
+	  if [ $$rc -eq 124 ]; then verdict="FAILED, timed out after $(GATESIM_TIMEOUT) s"; \
+	  elif [ $$rc -ne 0 ]; then verdict="FAILED, exit $$rc"; \
+	  elif ! grep -q "^TEST $$name PASSED" $$log; then verdict="FAILED, no pass line"; \
+	  elif grep -q 'unknown control' $$log; then verdict="FAILED, a RAM saw an unknown control"; \
+	  elif [ $$run = xstart ] && \
+	    ! grep -Eq '^XCHECK releases [1-9][0-9]* clocks [1-9][0-9]* unknown 0$$' $$log; then \
+	    verdict="FAILED, no clean XCHECK line"; \
+	  fi; \
+	  echo "gatesim: $$run $$verdict"; \
+	  [ "$$verdict" = PASSED ] || status=1; \
+	done; exit $$status
