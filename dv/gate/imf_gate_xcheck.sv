@@ -1,0 +1,79 @@
+// Known outputs after reset
+
+module imf_gate_xcheck
+  import imf_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [    ModW-1:0] div_mod_o,
+    input logic                chirp_start_o,
+    input logic [   NumTx-1:0] tx_en_o,
+    input logic                adc_valid_o,
+    input logic [  PcodeW-1:0] tx_phase_o,
+    input logic                irq_o,
+    input logic                pready_o,
+    input logic                pslverr_o,
+    input logic [ApbDataW-1:0] prdata_o
+);
+
+  localparam int unsigned ReportLimit = 8;
+
+  int unsigned releases = 0;
+  longint unsigned clocks = 0;
+  longint unsigned since_release = 0;
+  int unsigned unknowns = 0;
+
+  // Count the reset releases
+  always @(posedge rst_ni) begin
+    releases++;
+    since_release = 0;
+  end
+
+  // Check every control output at each rising edge after a release
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && releases > 0) begin
+      clocks++;
+      since_release++;
+      check_known("div_mod_o", $isunknown(div_mod_o));
+      check_known("chirp_start_o", $isunknown(chirp_start_o));
+      check_known("tx_en_o", $isunknown(tx_en_o));
+      check_known("adc_valid_o", $isunknown(adc_valid_o));
+      check_known("tx_phase_o", $isunknown(tx_phase_o));
+      check_known("irq_o", $isunknown(irq_o));
+      check_known("pready_o", $isunknown(pready_o));
+      check_known("pslverr_o", $isunknown(pslverr_o));
+      check_known("prdata_o", $isunknown(prdata_o));
+    end
+  end
+
+  function automatic void check_known(string name, logic unknown);
+    if (unknown !== 1'b0) begin
+      unknowns++;
+      if (unknowns <= ReportLimit)
+        $error(
+            "XCHECK %s unknown at %0t, clock %0d after release %0d",
+            name,
+            $time,
+            since_release,
+            releases
+        );
+    end
+  endfunction
+
+  final $display("XCHECK releases %0d clocks %0d unknown %0d", releases, clocks, unknowns);
+
+endmodule
+
+bind imf_top imf_gate_xcheck u_gate_xcheck (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .div_mod_o    (div_mod_o),
+    .chirp_start_o(chirp_start_o),
+    .tx_en_o      (tx_en_o),
+    .adc_valid_o  (adc_valid_o),
+    .tx_phase_o   (tx_phase_o),
+    .irq_o        (irq_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .prdata_o     (prdata_o)
+);
