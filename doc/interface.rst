@@ -358,6 +358,10 @@ double-precision ``atan2(Q, I)`` for every vector whose magnitude is above
 1 LSB. A magnitude below ``MON_CFG.min_mag`` rejects the sample, so a vector
 within 1 LSB of the threshold may go either way.
 
+A sample arrives in the output cycle whose record holds in the clock in which
+``mon_valid_i`` is high. A strobe sampled at PFD edge n therefore arrives in
+cycle n - 1, like a strobe sampled at the two edges before it.
+
 Let k be the sample's ramp-relative index at arrival and
 k_m = k - ``MON_LATENCY.cycles`` the index of the RF it measured. For an accepted
 sample that is not the first accepted sample of its chirp, the slope error is
