@@ -8,17 +8,21 @@
 //
 // Defaults and the firmware settings derived from them
 //
-//   delay line                   2.5 ns at RF
+//   delay line                   2.5 ns at RF (1.2 clocks)
 //   amplitude                    0.5 of full scale (16384 LSB)
 //   noise                        3 LSB rms on I and on Q
 //   ADC latency                  8 clocks, plus one clock to the monitor
-//   MON_LATENCY                  3 PFD cycles
+//   MON_LATENCY, sampling phase  3 + 0/16 at phases 0 and 2, 4 + 13/16 at 1
 //   CAL_SCALE                    10.0 table LSB per phase LSB (2560)
 //   CAL_BEAT_NOM at 0x266666     245.76 phase LSB per PFD cycle (16106125)
 //
-// The monitor sees a sample one clock after valid_o rises, and the sample
-// measures the mean RF frequency over the delay, centred DelayS / 2 before
-// the sampling edge. MON_LATENCY is that total delay rounded to PFD cycles.
+// The sampling phase is the number of clocks from a PFD edge to the sampling
+// edge. The PLL model steps its RF at each PFD edge, so the RF is a staircase
+// with one level per PFD cycle. A sample measures the mean RF over the delay
+// line, the DelayS before its sampling edge, and at phase 1 that window holds
+// 0.2 clock of the previous level. mon_latency_at() derives the MON_LATENCY
+// setting of a sampling phase from this timing, and mon_latency() is the
+// whole-cycle figure that ignores it.
 module imf_beat_model #(
     parameter real DelayS = 2.5e-9,
     parameter real AmpFraction = 0.5,
@@ -42,6 +46,7 @@ module imf_beat_model #(
 
   localparam real Pi = 3.14159265358979323846;
   localparam real ClkPeriod = 1.0 / ClkHz;
+  localparam real PfdClocks = ClkHz / RefHz;
   localparam real FullScale = 32768.0;
   localparam int unsigned HistDepth = 64;
   localparam real PhaseLsbTurns = 1.0 / 262144.0;
@@ -64,11 +69,64 @@ module imf_beat_model #(
   int unsigned        rng_q;
   real                last_beat_turns;
 
-  // Derived firmware settings
+  // Derived firmware settings, MON_LATENCY in whole PFD cycles from the
+  // centre of the delay line
   function automatic int unsigned mon_latency();
     real clocks;
     clocks = real'(AdcLatency) + 1.0 + DelayS / (2.0 * ClkPeriod);
     return int'($floor(clocks * RefHz / ClkHz + 0.5));
+  endfunction
+
+  // Mean staircase level over the clocks t_end - width to t_end, where level j
+  // holds from the PFD edge at clock j x PfdClocks to the next one
+  function automatic real mean_level(input real t_end, input real width);
+    real t;
+    real sum;
+    t   = t_end - width;
+    sum = 0.0;
+    while (t < t_end) begin
+      real level;
+      real seg_end;
+      level   = $floor(t / PfdClocks);
+      seg_end = (level + 1.0) * PfdClocks;
+      if (seg_end > t_end) seg_end = t_end;
+      sum += level * (seg_end - t);
+      t = seg_end;
+    end
+    return sum / width;
+  endfunction
+
+  // Delay in PFD cycles from the RF level a sample measures to its ramp index.
+  // The sample is taken phase clocks after a PFD edge, and valid_o is high in
+  // the clock that starts AdcLatency clocks later. The monitor counts the
+  // sample in the PFD cycle of that clock. At phase 0 the edge that samples
+  // valid_o is the next PFD edge, so this counts it one cycle earlier than
+  // the edge would. At phase 2 both readings give the same cycle.
+  function automatic real delay_cycles(input int unsigned phase);
+    real index;
+    index = $floor(real'(phase + AdcLatency) / PfdClocks);
+    return index - mean_level(real'(phase), DelayS / ClkPeriod);
+  endfunction
+
+  // Delay that a MON_LATENCY value programs, cycles less fraction / 16
+  function automatic real setting_cycles(input int unsigned setting);
+    return real'(setting & 32'hFF) - real'((setting >> 8) & 32'hF) / 16.0;
+  endfunction
+
+  // MON_LATENCY for a sampling phase, fraction in bits 11:8 and cycles in 7:0,
+  // the delay rounded to a sixteenth of a PFD cycle
+  function automatic int unsigned mon_latency_at(input int unsigned phase);
+    real delay;
+    int unsigned cycles;
+    int unsigned fraction;
+    delay = delay_cycles(phase % int'(PfdClocks));
+    cycles = int'($ceil(delay - 1.0e-9));
+    fraction = int'($floor(16.0 * (real'(cycles) - delay) + 0.5));
+    if (fraction >= 16) begin
+      cycles   = cycles - 1;
+      fraction = 0;
+    end
+    return (fraction << 8) | cycles;
   endfunction
 
   // Table LSB per phase LSB with 8 fraction bits

@@ -23,6 +23,7 @@ task automatic cal_test_dispatch(input string name, output bit found);
     "cal_zero_ref": cal_test_zero_ref();
     "cal_beat_nom_mismatch": cal_test_beat_nom_mismatch();
     "cal_freeze_worse": cal_test_freeze_worse();
+    "cal_latency_phase": cal_test_latency_phase();
     default: found = 1'b0;
   endcase
 endtask
@@ -35,6 +36,17 @@ localparam int CalHoldChirps = 72;
 localparam int CalZeroChirps = 28;
 localparam int CalZeroK = 4;
 localparam int CalZeroFill = 2000;
+localparam real CalSlopeHz = 4.0 * CalRefHz * real'(RecipeSlope) / 4294967296.0;
+
+// Sampling phase of the beat, in clocks after a PFD edge. The plant's RF steps at each PFD
+// edge, and at phase 2 the delay line's window lies inside one step, so the sample reads one
+// level of the staircase. At phase 1 it reaches 0.2 clock back across the step.
+localparam int unsigned CalBeatPhase = 2;
+int unsigned cal_beat_phase = CalBeatPhase;
+longint unsigned cal_beat_since = 0;
+
+// MON_LATENCY that cal_configure writes instead of the beat model's, when not negative
+int cal_latency_force = -1;
 
 // Per-chirp error of the plant against the ideal ramp
 real cal_chirp_rms[$];
@@ -174,6 +186,26 @@ task automatic cal_track_output();
   end
 endtask
 
+// Every sample of the beat reaches the monitor at the pinned phase. The negedge before the
+// monitor's edge shows that edge's phase, 9 clocks after the sampling edge.
+task automatic cal_check_phase();
+  forever begin
+    @(negedge clk);
+    if (rst_n && beat_enable && mon_valid && clk_count >= cal_beat_since + 9 &&
+        stb_phase != cal_beat_phase)
+      tb_error($sformatf("beat sample at phase %0d, pinned at %0d", stb_phase, cal_beat_phase));
+  end
+endtask
+
+// Stop the beat and pin its next start to a sampling phase
+task automatic cal_set_beat_phase(int unsigned phase);
+  if (beat_enable) begin
+    beat_enable = 1'b0;
+    wait_clk(12);
+  end
+  cal_beat_phase = phase;
+endtask
+
 // Start the error measurement and the output position counter once
 bit cal_tracking = 1'b0;
 task automatic cal_start_tracking();
@@ -182,6 +214,7 @@ task automatic cal_start_tracking();
   fork
     cal_measure();
     cal_track_output();
+    cal_check_phase();
   join_none
 endtask
 
@@ -256,14 +289,16 @@ endtask
 
 // Monitor and calibration settings from the beat model
 task automatic cal_configure(int scale, longint beat_nom, int unsigned chirps, int unsigned mu);
-  apb_write(RegMonLatency, 32'(u_beat.mon_latency()));
+  int unsigned latency;
+  latency = (cal_latency_force >= 0) ? cal_latency_force : u_beat.mon_latency_at(cal_beat_phase);
+  apb_write(RegMonLatency, 32'(latency));
   apb_write(RegMonCfg, {8'd0, 8'd8, 16'd512});
   apb_write(RegCalScale, 32'(scale));
   apb_write(RegCalBeatNom, 32'(beat_nom));
   apb_write(RegCalConvThr, 32'(longint'(CalRmsLimitHz) * 4194304 / 640_000_000));
   apb_write(RegCalMinSamples, 32'd64);
-  $display("  MON_LATENCY %0d, CAL_SCALE %0d, CAL_BEAT_NOM %0d", u_beat.mon_latency(), scale,
-           beat_nom);
+  $display("  sampling phase %0d, MON_LATENCY %0d + %0d/16, CAL_SCALE %0d, CAL_BEAT_NOM %0d",
+           cal_beat_phase, latency & 8'hFF, (latency >> 8) & 4'hF, scale, beat_nom);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b0, chirps, mu));
 endtask
 
@@ -288,10 +323,15 @@ task automatic cal_status_report(string where, output logic [31:0] status, outpu
            status[5:0]);
 endtask
 
-// Start the frame and the beat
+// Start the frame and the beat, sampled cal_beat_phase clocks after a PFD edge. A running beat
+// stops for 12 clocks first, so its last sample keeps the monitor's spacing.
 task automatic cal_start_frame();
   check_mod_en = 1'b0;
+  cal_set_beat_phase(cal_beat_phase);
+  @(negedge clk);
+  while (stb_phase != cal_beat_phase) @(negedge clk);
   beat_enable = 1'b1;
+  cal_beat_since = clk_count;
   cal_measure_on = 1'b1;
   arm(1'b0);
   sync_edge(0);
@@ -1049,7 +1089,7 @@ function automatic void cal_predict_table(int phase, int unsigned mu, bit wrap,
   int lat;
   real ref_sum;
   step = longint'(pd_step_for(16'(cal_ramp_len)));
-  lat  = int'(u_beat.mon_latency());
+  lat  = int'(u_beat.mon_latency_at(cal_beat_phase) & 8'hFF);
   foreach (g[i]) g[i] = 0;
 
   // Reference, the mean over the last complete block of 32 samples before the window
@@ -1156,8 +1196,8 @@ endtask
 localparam int CalRampStart = 320;
 
 // Node tolerance of cal_advance. The capture takes the RF once per PFD cycle, while a sample
-// averages it over the delay line and MON_LATENCY rounds 3.2 cycles to 3, which counts where
-// the error changes fast (relative part). The I/Q noise, 7.6 phase LSB per sample, leaves about
+// sees it through the delay line and the monitor's latency, which counts where the error
+// changes fast (relative part). The I/Q noise, 7.6 phase LSB per sample, leaves about
 // 25 table LSB on a node, and the floors of e_s add up to 31 LSB by the ramp's end (absolute).
 localparam real CalNodeRel = 0.02;
 localparam real CalNodeAbs = 150.0;
@@ -1453,4 +1493,130 @@ task automatic cal_test_freeze_worse();
   disarm();
   wait_frames_done(400_000);
   beat_enable = 1'b0;
+endtask
+
+// Runs of the linearity setup per sampling phase
+localparam int CalPhaseChirps = 32;
+
+// One linearity run from a zero table at a sampling phase, with the beat model's MON_LATENCY
+// or a forced one. Returns the mean RF error of the block after the third update, the
+// statistical limit on it and the mean that the setting predicts: the plant's delay less the
+// programmed one, times the slope.
+task automatic cal_phase_run(int unsigned phase, int force_setting, output real mean,
+                             output real limit, output real predicted);
+  int swap_chirps[$];
+  int bounds[$];
+  int first;
+  int setting;
+  int last;
+  real rms;
+  real idle;
+  real idle_sd;
+  real run_rms;
+  real run_mean;
+  real ref_sd;
+  real floor_hz;
+  real floor_sd;
+  real sum_sq;
+  string tag;
+  cal_set_beat_phase(phase);
+  cal_latency_force = force_setting;
+  setting = (force_setting >= 0) ? force_setting : int'(u_beat.mon_latency_at(phase));
+  predicted = (u_beat.delay_cycles(phase) - u_beat.setting_cycles(setting)) * CalSlopeHz;
+  tag = $sformatf("PHASE %0d MON_LATENCY %0d + %0d/16", phase, setting & 8'hFF,
+                  (setting >> 8) & 4'hF);
+  $display("%s: plant delay %.4f cycles, programmed %.4f, predicted mean %.1f kHz", tag,
+           u_beat.delay_cycles(phase), u_beat.setting_cycles(setting), predicted / 1e3);
+  first = cal_chirp_rms.size();
+  cal_run_logged(0, CalPhaseChirps, 8, 4, swap_chirps);
+  apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 8, 4));
+  beat_enable = 1'b0;
+  cal_report_blocks(tag, first, CalPhaseChirps, swap_chirps);
+
+  // Noise terms from the whole run and from the chirps after the first update
+  cal_block_figures(first, first + CalPhaseChirps, run_rms, run_mean, idle, idle_sd);
+  sum_sq = 0.0;
+  for (int c = first + 8; c < first + CalPhaseChirps; c++)
+    sum_sq += cal_chirp_rms[c] * cal_chirp_rms[c] - cal_chirp_mean[c] * cal_chirp_mean[c];
+  floor_hz = $sqrt(sum_sq / real'(CalPhaseChirps - 8));
+  ref_sd = (idle_sd + 2.06e3) / $sqrt(8.0);
+  floor_sd = floor_hz * $sqrt(2.0 * 25.6 / 5760.0);
+  limit = abs_real(idle) + 2.5e3 + 4.0 * $sqrt(ref_sd * ref_sd + floor_sd * floor_sd);
+
+  // Block after the third update
+  mean = 0.0;
+  foreach (swap_chirps[i]) if (swap_chirps[i] < CalPhaseChirps) bounds.push_back(swap_chirps[i]);
+  if (bounds.size() < 3) begin
+    tb_error($sformatf("%s: only %0d updates applied", tag, bounds.size()));
+    return;
+  end
+  last = (bounds.size() > 3) ? bounds[3] : CalPhaseChirps;
+  if (last - bounds[2] < 4)
+    tb_error($sformatf("%s: block after the third update has %0d chirps", tag, last - bounds[2]));
+  cal_block_figures(first + bounds[2], first + last, rms, mean, idle, idle_sd);
+  $display(
+      "%s: chirps %0d to %0d after the third update, rms %.1f kHz, mean %.1f kHz; floor %.1f kHz rms about the mean, statistical limit %.1f kHz",
+      tag, bounds[2], last - 1, rms / 1e3, mean / 1e3, floor_hz / 1e3, limit / 1e3);
+endtask
+
+// Sampling phase against MON_LATENCY. The linearity setup runs at each sampling phase with the
+// beat model's setting for it. With K 8 and mu 4 the pass gain 2 x K / 2^mu is 1, so the block
+// after the third update carries the error of the pass that taught it, as in cal_zero_ref: the
+// mean of the idle reference, the K-chirp noise of the reference (idle sd and 2.06 kHz of I/Q
+// noise over 32 samples, divided by sqrt(K)), up to 2.5 kHz from the floors of e_s, and the
+// window mean of the ramp floor, floor x sqrt(2 x 25.6 / 5760) with the floor taken about each
+// chirp's mean, the noise at 4 standard deviations. A setting that misses the plant's delay by
+// x PFD cycles leaves a mean of x times the slope, 375 kHz per cycle. The fraction's
+// sixteenths leave up to 1/32 cycle, 11.7 kHz, which the limit around zero adds. Then phase 1
+// runs with the fraction forced to zero and the nearest whole cycles. Its mean must match the
+// predicted 62.5 kHz within the statistical limit and lie outside the limit around zero.
+task automatic cal_test_latency_phase();
+  real mean[3];
+  real limit[3];
+  real predicted[3];
+  real zero_limit[3];
+  real forced_mean;
+  real forced_limit;
+  real forced_predicted;
+  int forced;
+  set_watchdog(64'd12_000_000);
+  for (int p = 0; p < 3; p++) begin
+    cal_phase_run(p, -1, mean[p], limit[p], predicted[p]);
+    zero_limit[p] = limit[p] + abs_real(predicted[p]);
+    if (abs_real(predicted[p]) > CalSlopeHz / 32.0 + 1.0)
+      tb_error($sformatf("phase %0d: setting misses the plant by more than 1/32 cycle", p));
+    if (abs_real(mean[p]) > zero_limit[p])
+      tb_error($sformatf(
+               "phase %0d: mean %.1f kHz after the third update, limit %.1f kHz",
+               p,
+               mean[p] / 1e3,
+               zero_limit[p] / 1e3
+               ));
+  end
+
+  // The offset phase with a whole-cycle setting
+  forced = int'($floor(u_beat.delay_cycles(1) + 0.5));
+  cal_phase_run(1, forced, forced_mean, forced_limit, forced_predicted);
+  $display(
+      "LATENCY_PHASE phase 1 with fraction 0: mean %.1f kHz, predicted %.1f kHz, limit %.1f kHz",
+      forced_mean / 1e3, forced_predicted / 1e3, forced_limit / 1e3);
+  if (abs_real(forced_mean - forced_predicted) > forced_limit)
+    tb_error($sformatf(
+             "phase 1 with fraction 0: mean %.1f kHz, predicted %.1f kHz, limit %.1f kHz",
+             forced_mean / 1e3,
+             forced_predicted / 1e3,
+             forced_limit / 1e3
+             ));
+  if (abs_real(forced_mean) <= zero_limit[1])
+    tb_error("phase 1 with fraction 0 is within the limit around zero, the case is not exercised");
+  for (int p = 0; p < 3; p++)
+    $display(
+        "LATENCY_PHASE phase %0d: mean %.1f kHz, predicted %.1f kHz, limit %.1f kHz",
+        p,
+        mean[p] / 1e3,
+        predicted[p] / 1e3,
+        zero_limit[p] / 1e3
+    );
+  cal_set_beat_phase(CalBeatPhase);
+  cal_latency_force = -1;
 endtask
