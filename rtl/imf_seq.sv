@@ -202,7 +202,7 @@ module imf_seq
   always_comb begin
     if (sync_src_i) begin
       event_seen = trigger_i;
-      event_age  = edges_since(edge_slot, 1);
+      event_age  = edges_since(edge_slot, 0);
     end else begin
       event_seen = pin_rise;
       event_age  = edges_since(edge_slot, SyncStages);
