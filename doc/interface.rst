@@ -209,6 +209,10 @@ cleared by software. Clearing ``arm`` lets a running frame finish and then
 stops. Writing 1 to ``arm`` while it is set changes nothing. If a commit
 lowers the count below the frames already run, the running frame is the last.
 
+At most one sync event is taken per PFD cycle. A second rising edge of
+``sync_i`` in the same cycle is part of the same event (it cannot come from
+the reference clock, whose edges are 6 clocks apart).
+
 A sync event while a frame is busy is ignored and sets the sync-during-frame
 flag, also when ``arm`` was cleared during that frame. A frame is busy from the
 event that started it to the end of its last return in the output timeline. A

@@ -106,6 +106,7 @@ package imf_model_pkg;
     // Control state
     bit arm;
     bit sync_src;
+    longint last_event_cycle;
     bit commit_pending;
     bit arm_after_commit;
     bit config_valid;
@@ -207,6 +208,7 @@ package imf_model_pkg;
       flags = '0;
       arm = 0;
       sync_src = 0;
+      last_event_cycle = -1;
       commit_pending = 0;
       arm_after_commit = 0;
       config_valid = 0;
@@ -389,7 +391,10 @@ package imf_model_pkg;
     endfunction
 
     // Sync event seen in PFD cycle P
+    // A second event in the same PFD cycle is the same event.
     function void sync_event(longint cycle);
+      if (cycle == last_event_cycle) return;
+      last_event_cycle = cycle;
       if (out_busy(cycle)) begin
         flags[FlagSyncFrame] = 1;
         return;
