@@ -246,15 +246,31 @@ delay line at half of full scale with 3 LSB of noise, and presents a sample
 every 12 clocks after an 8-clock ADC latency. You get the firmware settings
 from the beat model's functions.
 
+The PLL model steps its RF at each PFD edge, so the RF is a staircase, and
+what a sample reads depends on its sampling phase, the clocks from a PFD
+edge to its sampling edge. At phases 0 and 2 the 1.2-clock window of the
+delay line lies on one level. At phase 1 it reaches 0.2 clock back across
+the step, and the sample reads a sixth of a step, 62.5 kHz on the recipe,
+low. ``imf_beat_model.mon_latency_at()`` takes the mean level in the window
+and the PFD cycle of the clock in which the sample is presented, and rounds
+the delay between them to sixteenths of a PFD cycle. ``cal_start_frame``
+starts the beat at phase 2 unless a test sets another, and the bench checks
+that every sample reaches the monitor at that phase. Phase 2 is the default
+because its result does not depend on whether a sample whose ``mon_valid_i``
+is sampled at a PFD edge counts in the cycle before or after that edge. The
+design counts it in the cycle before: from the same start, a run at phase 0
+gives exactly the figures of a run at phase 2.
+
 .. list-table::
    :header-rows: 1
 
    * - Setting or figure
      - Value
      - Measured by
-   * - MON_LATENCY
-     - 3 PFD cycles
-     - ``imf_beat_model.mon_latency()``
+   * - MON_LATENCY at sampling phases 0, 1 and 2
+     - 3 + 0/16, 4 + 13/16 and 3 + 0/16 (plant delay 3, 3.1667 and 3 PFD
+       cycles)
+     - ``imf_beat_model.mon_latency_at()``
    * - CAL_SCALE
      - 2560 (10.0 table LSB per phase LSB)
      - ``imf_beat_model.cal_scale()``
@@ -265,13 +281,13 @@ from the beat model's functions.
      - 7956.6 kHz rms, mean -7943.3 kHz
      - ``make test``, ``cal_linearity``
    * - RF error of chirp 31, after three updates
-     - 52.8 kHz rms (target below 100 kHz)
+     - 53.5 kHz rms (target below 100 kHz)
      - ``make test``, ``cal_linearity``
    * - RF error per block of 8 chirps after updates 1 to 4
-     - 53.9, 53.1, 52.8 and 53.4 kHz rms, mean -7.5, -0.2, 2.5 and 4.9 kHz
+     - 53.4, 53.6, 53.1 and 53.2 kHz rms, mean 2.4, 6.3, 6.0 and 5.6 kHz
      - ``make test``, ``cal_linearity``
    * - Worst block after the third update, 72 chirps
-     - 53.5 kHz rms (blocks 3 to 8, limit 100 kHz)
+     - 53.9 kHz rms (blocks 3 to 8, limit 100 kHz)
      - ``make test``, ``cal_linearity_hold``
    * - Chirps at which the updates apply
      - 8, 16, 24 and 32
@@ -281,18 +297,26 @@ from the beat model's functions.
      - ``make test``, ``cal_advance``
    * - RF error over ramp cycles 0 to 319 after one update, advance 24 and
        advance 0
-     - 660.1 kHz and 2170.7 kHz rms
+     - 656.6 kHz and 2171.4 kHz rms
      - ``make test``, ``cal_advance``
    * - Mean RF error per block of 4 chirps after updates 3 to 6, with a
        +305.2 kHz table
-     - 11.2, 2.2, 11.8 and 8.3 kHz (limit 25.0 kHz)
+     - 3.5, -0.5, 0.8 and 3.1 kHz (limit 24.5 kHz)
      - ``make test``, ``cal_zero_ref``
    * - CAL_MEAN change for CAL_BEAT_NOM 1/512 high
-     - -1.914 LSB, predicted -1.920 LSB
+     - -1.953 LSB, predicted -1.920 LSB
      - ``make test``, ``cal_beat_nom_mismatch``
    * - Learned RF slope error for CAL_BEAT_NOM 1/512 high
-     - 730.0 Hz per cycle, predicted 732.4 Hz per cycle
+     - 732.2 Hz per cycle, predicted 732.4 Hz per cycle
      - ``make test``, ``cal_beat_nom_mismatch``
+   * - Mean RF error of chirps 24 to 31, after the third update, at sampling
+       phases 0, 1 and 2
+     - 6.0, -4.4 and 11.2 kHz, predicted 0, -7.8 and 0 kHz (limits 24.4,
+       32.0 and 23.8 kHz)
+     - ``make test``, ``cal_latency_phase``
+   * - The same at phase 1 with MON_LATENCY 3 + 0/16
+     - 66.8 kHz, predicted 62.5 kHz (limit 23.7 kHz), 85.2 kHz rms
+     - ``make test``, ``cal_latency_phase``
    * - Monitor slope error against the reference, worst
      - 352, 371 and 407 of 1537 (2^-8 phase LSB)
      - ``make test``, ``mon_cases`` and ``mon_random`` seeds 1 and 2
@@ -382,3 +406,184 @@ from the design.
        of e_s and the ramp's noise floor, stated in the test
    * - ``cal_beat_nom_mismatch``
      - CAL_MEAN change and learned slope for a known CAL_BEAT_NOM error
+   * - ``cal_latency_phase``
+     - the linearity setup from a zero table at sampling phases 0, 1 and 2
+       with the MON_LATENCY of ``mon_latency_at()``: the mean error of the
+       block after the third update stays within a limit around zero built
+       like ``cal_zero_ref``'s, plus the residual of the fraction's
+       sixteenths. Phase 1 again with the fraction 0 and 3 whole cycles must
+       show the predicted 62.5 kHz within the limit and lie outside the limit
+       around zero
+
+Coverage
+--------
+
+``make coverage`` builds the top-level bench in Verilator with line, branch
+and user coverage, runs every test list in ``dv/tests/``, merges the data and
+checks the files below ``rtl/`` against 90 % of lines and branches and every
+cover point of the RTL. The rows of ``dv/coverage/exclusions.txt`` are applied
+first. A test that fails writes no coverage data, so a known issue also hides
+what only it reaches. ``dv/tests/cov.list`` holds directed tests for what the
+other lists miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result
+   * - Lines of ``rtl/``
+     - 90 %
+     - 98.4 % (955 of 971)
+   * - Branches of ``rtl/``
+     - 90 %
+     - 98.3 % (169 of 172)
+   * - Cover points of ``rtl/``
+     - every one
+     - 593 of 596 (three missed, below)
+
+Each exclusion is for code that cannot run once the design is elaborated and
+out of reset. A row excludes every point of the lines it matches, so a
+reachable point that shares its line with an unreachable one goes with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Class
+     - Reason
+   * - Constant functions of ``imf_regs`` and ``imf_cordic``
+     - ``rw_addr``, ``rw_mask``, ``rw_reset``, ``prof_mask``, ``atan_step``
+       and ``inverse_gain`` build tables and constants at elaboration and
+       never run afterwards
+   * - Default arms of state machines
+     - the states fill their encoding (bus state, record phase, commit state)
+       or the spare encodings are entered by no transition from reset (table
+       fetch, engine, read-modify-write). Operation code 3 never reaches
+       ``imf_pd`` because the register block drives only read, write and swap
+   * - Checks that the integrated design never meets
+     - the register block raises ``last`` to ``first`` and takes zero chirps
+       as one before the sequencer and the engine see them, the pending commit
+       is clear in the clock after it applies, no frame ends before the fetch
+       of its next entry, the mean slope error cannot exceed 2^25 in a 32-bit
+       field, and a pass of at most 255 chirps of 65,535 cycles cannot fill
+       the 24-bit sample counts
+
+Some unreachable lines are left in the figures because their text is the
+same as a reachable line's: the body of the first-entry fetch in ``imf_seq``,
+the default arm's ``bus_done`` in ``imf_pd`` and the gain loop of
+``inverse_gain`` in ``imf_cordic``.
+
+The test plan's key scenarios are cover properties in
+``dv/tests/cov_tests.svh``, which sample the ports and the model after every
+edge. They are not part of the check of ``rtl/``, so you read their counts in
+``merged.dat`` of the coverage folder. The tests named here also fail if their
+scenario did not happen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 10 35
+
+   * - Scenario
+     - Cover property
+     - Hits
+     - Tests
+   * - A bank swap requested in the chirp-start cycle
+     - ``CoverSwapAtStart_C``
+     - 1
+     - ``pd_swap_start``
+   * - A ramp crossing an integer N within 2 of ``MOD_MIN`` or ``MOD_MAX``
+     - ``CoverCrossNearLimit_C``
+     - 10
+     - ``mod_boundary``
+   * - A sync edge while a frame runs in the lead timeline
+     - ``CoverSyncInFrame_C``
+     - 3
+     - ``sync_midframe``
+   * - Fraction zero with dither off and the modulus equal to N
+     - ``CoverFracZeroPlain_C``
+     - 31203
+     - ``frac_zero`` and 9 more
+   * - A beat vector near the origin
+     - none at the top level
+     - 
+     - ``mon_cases`` of the monitor bench: a beat through the origin with four and eight rejections in a row. The top-level beat model has a fixed amplitude of half full scale
+   * - A commit written while a frame runs
+     - ``CoverCommitInFrame_C``
+     - 8
+     - ``commit_midframe``, ``commit_window``, ``cal_commit_mid``
+   * - ``arm`` and ``commit`` in one write
+     - ``CoverArmWithCommit_C``
+     - 69
+     - ``arm_commit``, ``cov_arm_commit_apply`` and 9 more
+   * - Calibration divergence, CAL_STATUS read back as diverged
+     - ``CoverCalDiverged_C``
+     - 220
+     - ``cal_diverge``
+   * - A discarded pass, CAL_STATUS read back as discarded
+     - ``CoverCalDiscarded_C``
+     - 3
+     - ``cal_los``, ``cov_cal_limits``
+   * - A sync and a commit apply in one clock
+     - ``imf_seq`` cover point of the withheld apply
+     - hit
+     - ``cov_sync_apply``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cov.list``
+     - What it checks
+   * - ``cov_trigger``
+     - frames started by ``CTRL.trigger`` with ``sync_src`` set, also with
+       arm and trigger in one write, on edges 1 and 2 of a PFD cycle, first
+       chirp 12 cycles later. A trigger inside a frame sets the
+       sync-during-frame flag, and a trigger with the pin selected is
+       ignored
+   * - ``cov_trigger_pfd_edge``
+     - the same for a trigger write that completes on the PFD edge
+       (known issue)
+   * - ``cov_sync_pair``, ``cov_double_sync``
+     - two rising edges of ``sync_i`` two clocks apart, across a PFD edge and
+       inside one PFD cycle (known issue): one frame, and the second edge sets
+       the sync-during-frame flag
+   * - ``cov_pd_saturate``
+     - predistortion of a start word of 0 and of the top word that saturates
+       the corrected FCW at both ends, bit-exact, with the range flag
+   * - ``cov_arm_commit_apply``
+     - ``arm`` and ``commit`` in one write at each clock around the apply of a
+       pending idle commit, including its apply clock: ``arm`` is set and the
+       commit applied, with no configuration flag
+   * - ``cov_sync_apply``
+     - a sync at each clock from 0 to 29 after an idle commit: early syncs
+       run the old TX mask, later ones the new, with one change between, the
+       first chirp 12 cycles after each sync and the commit applied after the
+       frame
+   * - ``cov_cal_limits``
+     - a frozen engine with a slope error far beyond the table range in both
+       directions: CAL_MEAN within 2 % of the error, no result, no
+       previous-valid, no converged or diverged flag. An empty pass with
+       CAL_MIN_SAMPLES 0, a discarded silent pass, a bus swap pending at
+       enable, and an update after the frozen passes
+   * - ``cov_cal_retarget_update``
+     - ``CAL_CTRL.profile`` changed at 12 points of the first update, with a
+       bus swap of the new profile pending: the swap applies at the next
+       chirp start and no diverged flag is set
+
+Two tests of ``cov.list`` are known issues. ``cov_trigger_pfd_edge``: a trigger
+write that completes on a PFD edge starts the frame's first chirp 11 cycles
+after the cycle of that edge instead of 12. ``cov_double_sync``: a second
+rising edge of ``sync_i`` inside the PFD cycle of the sync that starts a frame
+does not set the sync-during-frame flag. Because they fail, the check misses
+the cover point of ``imf_seq`` for a second event in one cycle.
+
+Three cover points of ``rtl/`` are missed. The second sync event in one PFD
+cycle in ``imf_seq`` is reached only by ``cov_double_sync``, a known issue.
+The positive saturation of a node sum in ``imf_cal_acc`` and the lower table
+limit in ``imf_cal_upd`` are reachable but not reached: ``cov_cal_limits``
+saturates node sums downward only. Two branches of ``imf_cal`` are not
+reached either: a swap of the calibrated profile while the engine waits for
+the end of a pass, which no bus request can cause once the engine owns the
+profile, and the abort of an update by a swap request of its profile, which
+``cov_cal_retarget_update`` aims at but does not hit.
