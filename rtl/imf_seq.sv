@@ -711,7 +711,7 @@ module imf_seq
       if (event_seen) begin
         longint unsigned sample_clock;
         longint unsigned cycle_edge;
-        sample_clock = sync_src_i ? now - 1 : now - longint'(SyncStages);
+        sample_clock = sync_src_i ? now : now - longint'(SyncStages);
         cycle_edge   = 0;
         foreach (pfd_edges[i]) begin
           if (pfd_edges[i] <= sample_clock) begin
