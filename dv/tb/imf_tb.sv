@@ -393,6 +393,8 @@ module imf_tb;
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
 `endif
+  `include "cov_tests.svh"
+  `include "mut_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -431,6 +433,8 @@ module imf_tb;
 `ifndef IMF_TB_NO_CAL
     if (!found) cal_test_dispatch(test_name, found);
 `endif
+    if (!found) cov_test_dispatch(test_name, found);
+    if (!found) mut_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end

@@ -10,7 +10,7 @@ task automatic cov_test_dispatch(input string name, output bit found);
     "cov_pd_saturate": cov_test_pd_saturate();
     "cov_arm_commit_apply": cov_test_arm_commit_apply();
     "cov_sync_apply": cov_test_sync_apply();
-    "cov_cal_limits", "cov_cal_retarget_update": cov_cal_dispatch(name);
+    "cov_cal_limits", "cov_cal_positive_limits", "cov_cal_retarget_update": cov_cal_dispatch(name);
     default: found = 1'b0;
   endcase
 endtask
@@ -434,6 +434,7 @@ endtask
 `else
 task automatic cov_cal_dispatch(input string name);
   if (name == "cov_cal_limits") cov_test_cal_limits();
+  else if (name == "cov_cal_positive_limits") cov_test_cal_positive_limits();
   else cov_test_cal_retarget_update();
 endtask
 
@@ -542,6 +543,107 @@ task automatic cov_test_cal_limits();
   if (status[5:4] != CalResUpdated) tb_error("an unfrozen pass after frozen ones did not update");
   apb_write(RegCalCtrl, cov_cal_ctrl(1'b0, 8'd2));
   beat_enable = 1'b0;
+endtask
+
+// Positive node sums past the accumulator limit and an update below the table limit
+// A step of 32 nodes per PFD cycle gives each ramp sample a weight of up to 2^27 on one node,
+// so a node hit in 16 chirps of a pass saturates its sum. An expected advance above the plant,
+// the largest fraction, so that c > 0, and a negative CAL_SCALE make every binned e positive.
+// The active table is at the lower limit, so U saturates on every node with G > 0 and equals
+// the limit where G = 0, and the smoothed table is the limit.
+task automatic cov_test_cal_positive_limits();
+  localparam longint BeatOffset = longint'(1) << 28;
+  localparam int unsigned Chirps = 128;
+  localparam int TableMin = -(1 << (PdW - 1));
+  localparam int MeanLimit = -int'(BeatOffset * 4 / 256 / 2);
+  tb_profile_t prof;
+  logic [31:0] status;
+  logic [31:0] sel_before;
+  logic [31:0] sel_after;
+  logic [31:0] value;
+  longint nominal;
+  int passes;
+  int wrong;
+  set_watchdog(1_500_000);
+  $display("cal positive limits: node sums above the accumulator range, update below the table");
+
+  // Short ramp with 241-cycle chirps, so the sampling phase moves by one cycle per chirp
+  prof = recipe_profile();
+  prof.idle = 16'd160;
+  prof.ramp = 16'd64;
+  prof.ret = 16'd17;
+  prof.adc_start = 16'd8;
+  prof.adc_len = 16'd48;
+  prof.pd_en = 1'b1;
+  prof.pd_step = 32'h2000_0000;
+  prof.tx_mask = 16'h0001;
+  prof.ret_step = ret_step_for(prof);
+  write_profile(0, prof);
+
+  // Active bank at the lower limit, shadow bank away from it
+  for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * (2048 + i)), 32'(TableMin));
+  apb_write(RegPdSwap, 32'h1);
+  wait_clk(4);
+  for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * i), 32'(1000 + 37 * i));
+  write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+  write_pcode(0, '0);
+  write_frame(0, 0, Chirps + 8, 1);
+  apb_write(RegCalAdvance, 32'd0);
+  commit();
+  apb_read(RegPdStatus, sel_before);
+  $display("  PD_STATUS before the pass 0x%0h", sel_before[15:0]);
+  if (sel_before[0] !== 1'b1) tb_error("bank 1 of profile 0 not active after the bus swap");
+
+  // Expected advance above the plant, largest fraction, negative scale
+  nominal = u_beat.beat_nom(RecipeSlope);
+  apb_write(RegMonLatency, 32'((15 << 8) | u_beat.mon_latency()));
+  apb_write(RegMonCfg, {8'd0, 8'd8, 16'd512});
+  apb_write(RegCalScale, 32'h8000);
+  apb_write(RegCalBeatNom, 32'(nominal + BeatOffset));
+  apb_write(RegCalConvThr, 32'd1000);
+  apb_write(RegCalMinSamples, 32'd64);
+
+  // The engine writes the bank, which the model leaves out
+  check_mod_en = 1'b0;
+  beat_enable  = 1'b1;
+  apb_write(RegCalCtrl, {8'd0, 8'(Chirps), 4'd0, 4'd0, 8'h01});
+  arm();
+  sync_edge(0);
+  cov_wait_passes(1, Chirps + 4, passes);
+  apb_read(RegCalStatus, status);
+  apb_read(RegCalMean, value);
+  $display("  pass of %0d chirps: status 0x%0h, CAL_MEAN %0d", Chirps, status[5:0], $signed(value));
+  if (status[5:4] != CalResUpdated) tb_error("the first pass did not update");
+  if ($signed(value) > MeanLimit)
+    tb_error("CAL_MEAN not below half the slope error of the beat offset");
+
+  // The update swap applies at a chirp start of the running frame
+  cov_wait_chirps(2);
+  wait_clk(10);
+  apb_read(RegPdStatus, sel_after);
+  $display("  PD_STATUS after the update 0x%0h", sel_after[15:0]);
+  if (sel_after[0] === sel_before[0]) tb_error("update swap not applied");
+  if (sel_after[8] !== 1'b0) tb_error("update swap still pending");
+  apb_read(RegFlags, value);
+  if (value[4]) tb_error("diverged flag after the first pass");
+
+  // Every node of the new active bank is the lower limit
+  wrong = 0;
+  for (int i = 0; i < PdEntries; i++) begin
+    apb_read(WinPd + ApbAddrW'(4 * (2048 * int'(sel_after[0]) + i)), value);
+    if ($signed(value) != TableMin) begin
+      if (wrong < 8)
+        tb_error($sformatf(
+                 "node %0d after the update: %0d, expected %0d", i, $signed(value), TableMin));
+      wrong++;
+    end
+  end
+  $display("  %0d of %0d nodes off the lower limit", wrong, PdEntries);
+  if (wrong == 0) $display("  all nodes at the lower limit %0d", TableMin);
+  apb_write(RegCalCtrl, 32'h0);
+  beat_enable = 1'b0;
+  wait_frames_done(5_000);
+  disarm();
 endtask
 
 // Retarget while the engine updates, with a bus swap of the new profile pending
