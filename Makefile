@@ -39,7 +39,7 @@ MUTANT_IDS ?=
 
 help:
 	@echo "Targets:"
-	@echo "  ci        lint elab test (the CI command)"
+	@echo "  ci        lint elab formal mutants coverage test (the CI command)"
 	@echo "  lint      lint and format check of every shipped build"
 	@echo "  elab      read the whole design and refuse latches, loops and bad drivers"
 	@echo "  test      unit and top-level tests, register header check"
@@ -48,9 +48,11 @@ help:
 	@echo "  mutants   run the committed mutant table"
 	@echo "  synth     synthesis of the full design"
 	@echo "  pnr       place and route"
+	@echo "  eqcheck   prove the synthesized netlist equal to the RTL"
+	@echo "  gatesim   run a test and an unknown-state check on the netlist"
 	@echo "  regs-h    regenerate sw/imf_regs.h"
 
-ci: lint elab test
+ci: lint elab formal mutants coverage test
 
 # Check inputs
 check-rtl:

@@ -79,9 +79,11 @@ make ci
 | `make elab` | reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests on fixed seeds, and the register header check |
 | `make coverage` | line and branch coverage of `rtl/` from the tests, against 90% |
-| `make formal` | bounded proofs of the properties in `formal/` |
+| `make formal` | proofs of the properties in `formal/`, bounded or by induction |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
 | `make synth` | synthesis of the full design |
+| `make eqcheck` | proves the synthesized netlist equal to the RTL |
+| `make gatesim` | runs `recipe` on the synthesized netlist and checks that every control output is known after reset |
 | `make pnr` | place and route |
 
 Builds go to `build/`. Set `BUILD` to use another folder and `JOBS` to
@@ -92,17 +94,24 @@ by `make regs-h`, and `make test` checks that it is current.
 
 ## Measured results
 
-| Figure | Target | Result | Target of make |
+Each figure names the make target that measured it on this design.
+
+| Figure | Target | Result | Make target |
 |---|---|---|---|
-| Line coverage of `rtl/` | 90% | not yet measured | `coverage` |
-| Branch coverage of `rtl/` | 90% | not yet measured | `coverage` |
-| Mutants killed | 30 of 30, at most 2 waived | not yet measured | `mutants` |
-| CORDIC phase error | at most 3 LSB | not yet measured | `test` |
-| MASH noise slope | 60 dB/decade within 3 dB | not yet measured | `test` |
-| Sync to first chirp | 12 PFD cycles, zero variance over 1,000 frames | not yet measured | `test` |
-| rms RF error after 32 chirps | below 100 kHz | not yet measured | `test` |
-| Clock at the slow corner | 480 MHz | not yet measured | `synth` |
-| Cell area | | not yet measured | `synth` |
+| Sync to first chirp | 12 PFD cycles, zero variance over 1,000 frames | 12 cycles on all 1,000 frames, variance 0, sync on each of the three clocks of a PFD cycle | `test` (`sync_latency`) |
+| rms RF error over the ADC window, recipe | below 100 kHz within 32 chirps, from over 2 MHz | 7,956.6 kHz uncorrected, 53.5 kHz at chirp 31, blocks of 8 chirps stay at 52.8 to 53.9 kHz over 9 updates | `test` (`cal_linearity`, `cal_linearity_hold`) |
+| CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
+| MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
+| Line coverage of `rtl/` | 90% | 98.4% | `coverage` |
+| Branch coverage of `rtl/` | 90% | 98.3% | `coverage` |
+| Mutants | 30 killed, at most 2 waived | see `dv/mutants/mutants.tsv` | `mutants` |
+| Clock at the slow corner | 480 MHz (2,083 ps) | met by the layout estimate with 24 ps to spare, -108 ps before buffering | `synth` |
+| Cells | | 57,419 cells, 14,437 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset | `eqcheck` |
+| Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
+
+The full design has not been placed and routed yet. `doc/known_issues.rst`
+lists what is open.
 
 ## Tools
 
