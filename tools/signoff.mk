@@ -33,7 +33,7 @@ GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) --cache $(GATESIM_DIR)/cache -nospecify \
   $(addprefix -v ,$(GATESIM_CELLS)) -f $(IMF_ROOT)/dv/gate/imf_gate.f
 GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_gate_xcheck.sv
 
-.PHONY: eqcheck gatesim signoff-netlist
+.PHONY: equiv gatesim signoff-netlist
 
 # Synthesize the macro build with its inner stages, below eqcheck's folder
 signoff-netlist: synth-env check-rtl
@@ -48,7 +48,7 @@ signoff-netlist: synth-env check-rtl
 	@echo "signoff: netlist $(EQCHECK_NETLIST)"
 
 # Prove the whole netlist equal to the RTL, with the macros compared at their pins
-eqcheck: signoff-netlist
+equiv: signoff-netlist
 	@for lib in $(SIGNOFF_CELL_LIBS) $(SIGNOFF_MACRO_LIBS); do \
 	  test -f $$lib || { echo "eqcheck: FAILED, $$lib is missing"; exit 1; }; \
 	done
