@@ -48,7 +48,7 @@ help:
 	@echo "  mutants   run the committed mutant table"
 	@echo "  synth     synthesis of the full design"
 	@echo "  pnr       place and route"
-	@echo "  eqcheck   prove the synthesized netlist equal to the RTL"
+	@echo "  equiv     prove the synthesized netlist equal to the RTL"
 	@echo "  gatesim   run a test and an unknown-state check on the netlist"
 	@echo "  regs-h    regenerate sw/imf_regs.h"
 

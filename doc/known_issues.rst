@@ -33,7 +33,7 @@ Targets and checks
        scale multiply). Its estimate after layout meets 2,083 ps with about
        24 ps to spare. The margin is thin in ``imf_cal`` and ``imf_ramp``.
    * - Routed-netlist sign-off
-     - ``make eqcheck`` and ``make gatesim`` run on the synthesized netlist.
+     - ``make equiv`` and ``make gatesim`` run on the synthesized netlist.
        The same checks on a routed netlist, and simulation with cell
        delays, have not been run.
    * - Calibration on short idles

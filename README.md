@@ -82,7 +82,7 @@ make ci
 | `make formal` | proofs of the properties in `formal/`, bounded or by induction |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
 | `make synth` | synthesis of the full design |
-| `make eqcheck` | proves the synthesized netlist equal to the RTL |
+| `make equiv` | proves the synthesized netlist equal to the RTL |
 | `make gatesim` | runs `recipe` on the synthesized netlist and checks that every control output is known after reset |
 | `make pnr` | place and route |
 
@@ -107,7 +107,7 @@ Each figure names the make target that measured it on this design.
 | Mutants | 30 killed, at most 2 waived | see `dv/mutants/mutants.tsv` | `mutants` |
 | Clock at the slow corner | 480 MHz (2,083 ps) | met by the layout estimate with 24 ps to spare, -108 ps before buffering | `synth` |
 | Cells | | 57,419 cells, 14,437 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset | `eqcheck` |
+| Netlist equal to RTL | proved | proved from reset | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
 
 The full design has not been placed and routed yet. `doc/known_issues.rst`
