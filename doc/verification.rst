@@ -434,13 +434,13 @@ other lists miss.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.4 % (955 of 971)
+     - 98.5 % (956 of 971)
    * - Branches of ``rtl/``
      - 90 %
      - 98.3 % (169 of 172)
    * - Cover points of ``rtl/``
      - every one
-     - 593 of 596 (three missed, below)
+     - 596 of 596
 
 Each exclusion is for code that cannot run once the design is elaborated and
 out of reset. A row excludes every point of the lines it matches, so a
@@ -543,11 +543,13 @@ scenario did not happen.
        ignored
    * - ``cov_trigger_pfd_edge``
      - the same for a trigger write that completes on the PFD edge
-       (known issue)
    * - ``cov_sync_pair``, ``cov_double_sync``
-     - two rising edges of ``sync_i`` two clocks apart, across a PFD edge and
-       inside one PFD cycle (known issue): one frame, and the second edge sets
-       the sync-during-frame flag
+     - two rising edges of ``sync_i`` two clocks apart: across a PFD edge
+       they are two events and the second sets the sync-during-frame flag,
+       inside one PFD cycle they are one event and set no flag
+   * - ``cov_cal_positive_limits``
+     - node sums saturated at the positive limit and the updated table at the
+       lower limit, every node read back
    * - ``cov_pd_saturate``
      - predistortion of a start word of 0 and of the top word that saturates
        the corrected FCW at both ends, bit-exact, with the range flag
@@ -571,19 +573,22 @@ scenario did not happen.
        bus swap of the new profile pending: the swap applies at the next
        chirp start and no diverged flag is set
 
-Two tests of ``cov.list`` are known issues. ``cov_trigger_pfd_edge``: a trigger
-write that completes on a PFD edge starts the frame's first chirp 11 cycles
-after the cycle of that edge instead of 12. ``cov_double_sync``: a second
-rising edge of ``sync_i`` inside the PFD cycle of the sync that starts a frame
-does not set the sync-during-frame flag. Because they fail, the check misses
-the cover point of ``imf_seq`` for a second event in one cycle.
+The two tests that first failed found faults that are now fixed: a trigger
+write completing on a PFD edge started the frame a cycle early, and the
+specification now states that two rising edges of ``sync_i`` in one PFD cycle
+are one event. ``cov_cal_positive_limits`` drives a pass of 128 chirps with a
+large positive error on a short ramp, which saturates node sums at the
+positive limit and the updated table at the lower limit, and checks every
+node of the new table against the specification.
 
-Three cover points of ``rtl/`` are missed. The second sync event in one PFD
-cycle in ``imf_seq`` is reached only by ``cov_double_sync``, a known issue.
-The positive saturation of a node sum in ``imf_cal_acc`` and the lower table
-limit in ``imf_cal_upd`` are reachable but not reached: ``cov_cal_limits``
-saturates node sums downward only. Two branches of ``imf_cal`` are not
-reached either: a swap of the calibrated profile while the engine waits for
-the end of a pass, which no bus request can cause once the engine owns the
-profile, and the abort of an update by a swap request of its profile, which
-``cov_cal_retarget_update`` aims at but does not hit.
+Two branches of ``imf_cal`` are not reached: a swap of the calibrated profile
+while the engine waits for the end of a pass, which no bus request can cause
+once the engine owns the profile, and the abort of an update by a swap
+request of its profile, which ``cov_cal_retarget_update`` aims at but does not
+hit.
+
+``dv/tests/mut.list`` holds the tests written for mutants that survived the
+first run: ``mut_pd_short_ramp`` (predistortion of a ramp clamped to the
+minimum length, at three advances) and ``mut_cal_smooth_wide`` (an update
+whose neighbour sums leave the 18-bit range, every node checked against the
+smoothing rule).

@@ -102,9 +102,9 @@ Each figure names the make target that measured it on this design.
 | rms RF error over the ADC window, recipe | below 100 kHz within 32 chirps, from over 2 MHz | 7,956.6 kHz uncorrected, 53.5 kHz at chirp 31, blocks of 8 chirps stay at 52.8 to 53.9 kHz over 9 updates | `test` (`cal_linearity`, `cal_linearity_hold`) |
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
-| Line coverage of `rtl/` | 90% | 98.4% | `coverage` |
+| Line coverage of `rtl/` | 90% | 98.5%, every cover point of `rtl/` hit | `coverage` |
 | Branch coverage of `rtl/` | 90% | 98.3% | `coverage` |
-| Mutants | 30 killed, at most 2 waived | see `dv/mutants/mutants.tsv` | `mutants` |
+| Mutants | 30 killed, at most 2 waived | 28 killed, 2 proved equivalent | `mutants` |
 | Clock at the slow corner | 480 MHz (2,083 ps) | met by the layout estimate with 24 ps to spare, -108 ps before buffering | `synth` |
 | Cells | | 57,419 cells, 14,437 registers, 7 RAM macros | `synth` |
 | Netlist equal to RTL | proved | proved from reset | `equiv` |
