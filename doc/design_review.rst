@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through
 it. A second review of the plan added five cases, and integration of the
-units found six more faults in the specification and the design. Each row
+units found ten more faults in the specification and the design. Each row
 gives the failing case, its severity, the fix, and the test that covers it.
 Top-level tests are in ``dv/tests/main.list`` and ``dv/tests/cal.list``, and
 unit runs in ``dv/unit/``. All of them run under ``make test``.
@@ -147,3 +147,26 @@ Found during integration
      - The two divisions run in parallel and the chirp events are delayed by
        the monitor's exact latency
      - ``cal_linearity`` (prints when each swap applies)
+   * - After the first update the error grew every pass (60, 71, 95,
+       115 kHz), because cancelling the transient at the ramp start needs
+       table patterns of two to four nodes that the loop cannot follow
+     - high
+     - The update smooths the table with [1 2 2 2 1]/8 and mirrored ends
+     - ``cal_linearity_hold``
+   * - The reference taken from one idle sample carried its noise into every
+       pass as an offset of about 20 kHz rms
+     - medium
+     - The reference is the mean of the 32 samples that end at the window
+     - ``cal_zero_ref``, ``cal_linearity_hold``
+   * - A delay from the RF to the monitor that is not a whole number of PFD
+       cycles left a constant offset of the delay times the slope, 62.5 kHz
+       at one ADC phase on the bench's plant
+     - medium
+     - ``MON_LATENCY`` has a fraction, which ramp samples subtract as a
+       phase
+     - ``cal_latency_phase``
+   * - A trigger write completing on a PFD edge started the frame one cycle
+       early
+     - medium
+     - The trigger is credited to the cycle of its completing edge
+     - ``cov_trigger_pfd_edge``
