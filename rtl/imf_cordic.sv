@@ -232,21 +232,7 @@ module imf_cordic
   assign tag_o   = out_tag_q;
 
   // Assertions
-`ifndef SYNTHESIS
-  // Count clocks since reset so that no look-back reaches across it
-  int unsigned settle_count_q;
-  logic settled;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_count_q <= 0;
-    end else if (settle_count_q < Latency) begin
-      settle_count_q <= settle_count_q + 1;
-    end
-  end
-
-  assign settled = settle_count_q >= Latency;
-`endif
+  `IMF_SETTLED(settled, Latency)
 
   // The end-to-end checks look back Latency clocks, which Verilator flags as costly.
   /* verilator lint_off TICKCOUNT */
