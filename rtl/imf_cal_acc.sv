@@ -31,28 +31,79 @@ module imf_cal_acc
 
   `include "imf_assert.svh"
 
-  localparam int unsigned KmW = KW + 1;
-  localparam int unsigned PosW = KmW + PdStepW;
-  localparam int unsigned SlopeCorrW = (SlopeErrW > MonCorrW ? SlopeErrW : MonCorrW) + 1;
+  // Pipeline
+  // Samples come at least 12 clocks apart, so stages cost no throughput. Products are formed
+  // from digits of at most 10 bits and summed over the following stages, and a sum wider than
+  // about 26 bits takes two stages, the slope sum three, each part keeping its carry for the
+  // next.
+  localparam int unsigned Stages = 20;
+  localparam int unsigned RefStage = 5;
+  localparam int unsigned SqStage = 10;
+  localparam int unsigned BinStage = Stages - 1;
   localparam int unsigned HalfW = 16;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned StepBytes = PdStepW / ByteW;
+
+  // Index and position
+  localparam int unsigned KmW = KW + 1;
+  localparam int unsigned KmDigitW = KW / 2;
+  localparam int unsigned PosPpW = KmDigitW + ByteW;
+  localparam int unsigned PosByteW = KW + ByteW;
+  localparam int unsigned PosPairW = KW + 2 * ByteW;
+  localparam int unsigned PosMidW = PosPairW - HalfW;
+  localparam int unsigned PosW = KW + PdStepW;
+  localparam int unsigned PosTopW = PosW - PosPairW;
+  localparam int unsigned PosKeepW = PosPairW - PdPosFracW + PdInterpW;
+  localparam logic [PosW-1:0] PosLimit = PosW'(PdEntries - 1) << PdPosFracW;
+
+  // Running error and reference
+  localparam int unsigned SlopeTopW = SlopeErrW - HalfW;
+  localparam int unsigned CorrTopW = MonCorrW - HalfW;
   localparam int unsigned RefShift = 5;
   localparam int unsigned RefCountW = RefShift + 1;
   localparam int unsigned RefSpan = 128;
   localparam logic [RefCountW-1:0] RefFull = RefCountW'(1) << RefShift;
   localparam int unsigned RefSumW = CalAccW + RefShift;
-  localparam int unsigned ScaleProdW = CalAccW + CalScaleW;
-  localparam int unsigned WideW = ErrW + PdStepW + 1;
-  localparam int unsigned MagW2 = ErrW - 1;
-  localparam int unsigned SqW = 2 * MagW2;
-  localparam int unsigned WeightShift = 21;
-  localparam int unsigned FracOneW = PdInterpW + 1;
-  localparam int unsigned BotW = HalfW + FracOneW;
-  localparam int unsigned TopW = HalfW + FracOneW + 1;
-  localparam int unsigned NodeWideW = TopW + HalfW;
-  localparam logic [FracOneW-1:0] FracOne = FracOneW'(1) << PdInterpW;
-  localparam logic [PosW-1:0] PosLimit = PosW'(PdEntries - 1) << PdPosFracW;
+  localparam int unsigned RefLoW = RefSumW / 2;
+  localparam int unsigned RefHiW = RefSumW - RefLoW;
+
+  // (P - R - c) x scale, from the bytes of both
+  localparam int unsigned DevBytes = CalAccW / ByteW;
+  localparam int unsigned ScalePpW = 2 * ByteW + 1;
+  localparam int unsigned ScaleByteW = ByteW + 1 + CalScaleW;
+  localparam int unsigned ScalePairW = ScaleByteW + ByteW;
   localparam logic signed [ErrW-1:0] ErrMax = {1'b0, {(ErrW - 1) {1'b1}}};
   localparam logic signed [ErrW-1:0] ErrMin = -ErrMax;
+
+  // e^2, from two digits of |e|
+  localparam int unsigned MagW2 = ErrW - 1;
+  localparam int unsigned MagLoW = MagW2 - MagW2 / 2;
+  localparam int unsigned MagHiW = MagW2 / 2;
+  localparam int unsigned SqW = 2 * MagW2;
+  localparam int unsigned SqLoW = SqSumW / 2;
+  localparam int unsigned SqHiW = SqSumW - SqLoW;
+
+  // e x step, from two digits of e and the bytes of the step
+  localparam int unsigned ErrDigitW = ErrW / 2;
+  localparam int unsigned WeightPpW = ErrDigitW + ByteW + 1;
+  localparam int unsigned WeightByteW = ErrW + ByteW;
+  localparam int unsigned WeightPairW = ErrW + HalfW;
+  localparam int unsigned WeightShift = 21;
+  localparam int unsigned WeightMidW = WeightPairW - HalfW;
+  localparam int unsigned WeightLowW = WeightPairW - WeightShift;
+  localparam int unsigned WeightTopW = CalAccW - WeightLowW;
+  localparam int unsigned WeightHiTopW = WeightPairW - WeightMidW;
+
+  // w x f, from the bytes of w
+  localparam int unsigned WBytes = CalAccW / ByteW;
+  localparam int unsigned NodePpW = ByteW + PdInterpW + 1;
+  localparam int unsigned NodeHalfW = HalfW + PdInterpW + 1;
+  localparam int unsigned NodeTopW = CalAccW + PdInterpW - 2 * HalfW;
+  localparam int unsigned NodeLowW = HalfW - PdInterpW;
+
+  // Accumulator
+  localparam int unsigned SlopeHiW = SlopeSumW - 2 * HalfW;
+  localparam int unsigned AccTopW = CalAccW - HalfW;
   localparam logic signed [CalAccW-1:0] AccMax = {1'b0, {(CalAccW - 1) {1'b1}}};
   localparam logic signed [CalAccW-1:0] AccMin = {1'b1, {(CalAccW - 1) {1'b0}}};
 
@@ -60,496 +111,960 @@ module imf_cal_acc
     RmwIdle,
     RmwReadLow,
     RmwReadHigh,
+    RmwSumLow,
+    RmwSumHigh,
     RmwWriteLow,
     RmwWriteHigh
   } rmw_e;
 
-  // Stage 0, capture
-  logic signed [            KmW-1:0] km;
-  logic                              s0_valid_q;
-  logic                              s0_first_q;
-  logic                              s0_adc_q;
-  logic                              s0_counted_q;
-  logic signed [      SlopeErrW-1:0] s0_slope_q;
-  logic signed [     SlopeCorrW-1:0] s0_slope_corr_q;
-  logic signed [            KmW-1:0] s0_km_q;
+  // A stage holds a sample, and the sample counts for the pass
+  logic taken;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] counted_q;
 
-  // Stage 1, running error, its offset from the reference and position partials
-  logic signed [        CalAccW-1:0] phase_err_q;
-  logic signed [        CalAccW-1:0] phase_err_d;
-  logic signed [        CalAccW-1:0] dev_d;
-  logic                              s0_before;
-  logic                              s0_in_ref;
-  logic                              s1_valid_q;
-  logic                              s1_first_q;
-  logic                              s1_before_q;
-  logic                              s1_in_ref_q;
-  logic signed [        CalAccW-1:0] s1_dev_q;
-  logic                              s1_adc_q;
-  logic                              s1_counted_q;
-  logic                              s1_binned_q;
-  logic signed [      SlopeErrW-1:0] s1_slope_q;
-  logic        [      KmW+HalfW-1:0] s1_pos_low_q;
-  logic        [      KmW+HalfW-1:0] s1_pos_high_q;
+  // Stage 0, capture
+  logic signed [KmW-1:0] km;
+  logic s0_first_q;
+  logic s0_adc_q;
+  logic signed [SlopeErrW-1:0] s0_slope_q;
+  logic [PdStepW-1:0] s0_step_q;
+  logic signed [KmW-1:0] s0_km_q;
+  logic s0_nonneg;
+  logic s0_before;
+  logic s0_in_ref;
+
+  // Stage 1, lower half of P, products of the digits of k_m and the bytes of the step
+  logic [HalfW-1:0] phase_lo_q;
+  logic [HalfW:0] phase_lo_d;
+  logic s1_first_q;
+  logic s1_before_q;
+  logic s1_in_ref_q;
+  logic s1_nonneg_q;
+  logic s1_adc_q;
+  logic s1_phase_carry_q;
+  logic signed [SlopeTopW-1:0] s1_slope_top_q;
+  logic signed [MonCorrW-1:0] s1_corr_q;
+  logic [1:0][StepBytes-1:0][PosPpW-1:0] s1_pos_pp_q;
+
+  // Stage 2, upper half of P, lower half of P - R - c, k_m x step per byte of the step
+  logic [HalfW-1:0] phase_hi_q;
+  logic [HalfW-1:0] phase_hi_d;
+  logic signed [CalAccW-1:0] phase_err;
+  logic [HalfW-1:0] ref_inv;
+  logic [HalfW-1:0] corr_inv;
+  logic [HalfW+1:0] dev_lo;
+  logic s2_first_q;
+  logic s2_before_q;
+  logic s2_in_ref_q;
+  logic s2_nonneg_q;
+  logic s2_adc_q;
+  logic [HalfW-1:0] s2_dev_lo_q;
+  logic [1:0] s2_dev_carry_q;
+  logic signed [CorrTopW-1:0] s2_corr_top_q;
+  logic [StepBytes-1:0][PosByteW-1:0] s2_pos_byte_q;
+
+  // Stage 3, P - R - c, lower half of the interval sum, k_m x step per half of the step
+  logic [HalfW-1:0] ref_hi_inv;
+  logic [HalfW-1:0] corr_hi_inv;
+  logic [HalfW-1:0] dev_hi;
+  logic [RefSumW-1:0] phase_wide;
+  logic [RefLoW-1:0] ref_lo_q;
+  logic [RefLoW:0] ref_lo_d;
+  logic [RefCountW-1:0] ref_count_q;
+  logic s3_first_q;
+  logic s3_before_q;
+  logic s3_in_ref_q;
+  logic s3_nonneg_q;
+  logic s3_adc_q;
+  logic s3_ref_carry_q;
+  logic signed [CalAccW-1:0] s3_dev_q;
+  logic [PosPairW-1:0] s3_pos_lo_q;
+  logic [PosPairW-1:0] s3_pos_hi_q;
+
+  // Stage 4, products of the bytes of P - R - c and of the scale, upper half of the
+  // interval sum, lower half of the position
+  logic [RefHiW-1:0] ref_hi_q;
+  logic [RefHiW-1:0] ref_hi_d;
+  logic [PosMidW:0] pos_mid;
+  logic s4_first_q;
+  logic s4_before_q;
+  logic s4_in_ref_q;
+  logic s4_nonneg_q;
+  logic s4_adc_q;
+  logic signed [ScalePpW-1:0] s4_scale_pp_q[DevBytes][2];
+  logic [PosKeepW-1:0] s4_pos_q;
+  logic s4_pos_carry_q;
+  logic [PosTopW-1:0] s4_pos_top_q;
+  logic signed [ByteW:0] dev_byte[DevBytes];
+  logic signed [ByteW:0] scale_byte[2];
 
   // Reference from the interval before the window
-  logic        [      RefCountW-1:0] ref_count_q;
-  logic        [      RefCountW-1:0] ref_count_d;
-  logic signed [        RefSumW-1:0] ref_sum_q;
-  logic signed [        RefSumW-1:0] ref_sum_d;
-  logic signed [        CalAccW-1:0] ref_q;
+  logic [RefSumW-1:0] ref_sum;
+  logic signed [CalAccW-1:0] ref_q;
 
-  // Stage 2, scale partials and position sum
-  logic                              s2_valid_q;
-  logic                              s2_adc_q;
-  logic                              s2_counted_q;
-  logic                              s2_binned_q;
-  logic signed [      SlopeErrW-1:0] s2_slope_q;
-  logic signed [HalfW+CalScaleW-1:0] s2_err_low_q;
-  logic signed [HalfW+CalScaleW-1:0] s2_err_high_q;
-  logic        [           PosW-1:0] s2_pos_q;
+  // Stage 5, (P - R - c) x scale per byte of P - R - c, node and fraction
+  logic [PosW-1:0] pos;
+  logic s5_adc_q;
+  logic s5_binned_q;
+  logic [PdIdxW-1:0] s5_index_q;
+  logic [PdInterpW-1:0] s5_frac_q;
+  logic signed [ScaleByteW-1:0] s5_scale_byte_q[DevBytes];
 
-  // Stage 3, error before saturation and bin
-  logic signed [     ScaleProdW-1:0] err_wide;
-  logic                              s3_valid_q;
-  logic                              s3_adc_q;
-  logic                              s3_counted_q;
-  logic                              s3_binned_q;
-  logic                              s3_nonneg_q;
-  logic signed [      SlopeErrW-1:0] s3_slope_q;
-  logic signed [        CalAccW-1:0] s3_err_q;
-  logic        [         PdIdxW-1:0] s3_index_q;
-  logic        [      PdInterpW-1:0] s3_frac_q;
+  // Stage 6, (P - R - c) x scale per half of P - R - c
+  logic s6_adc_q;
+  logic s6_binned_q;
+  logic [PdIdxW-1:0] s6_index_q;
+  logic [PdInterpW-1:0] s6_frac_q;
+  logic signed [ScalePairW-1:0] s6_scale_lo_q;
+  logic signed [ScalePairW-1:0] s6_scale_hi_q;
 
-  // Stage 4, saturated error
-  logic                              s4_valid_q;
-  logic                              s4_adc_q;
-  logic                              s4_counted_q;
-  logic                              s4_binned_q;
-  logic                              s4_nonneg_q;
-  logic signed [      SlopeErrW-1:0] s4_slope_q;
-  logic signed [           ErrW-1:0] s4_err_q;
-  logic        [         PdIdxW-1:0] s4_index_q;
-  logic        [      PdInterpW-1:0] s4_frac_q;
+  // Stage 7, lower half of e before saturation
+  logic [HalfW:0] err_lo;
+  logic s7_adc_q;
+  logic s7_binned_q;
+  logic [PdIdxW-1:0] s7_index_q;
+  logic [PdInterpW-1:0] s7_frac_q;
+  logic [HalfW-1:0] s7_err_lo_q;
+  logic s7_err_carry_q;
+  logic s7_scale_lo_neg_q;
+  logic [HalfW-1:0] s7_scale_hi_q;
 
-  // Stage 5, weight and square partials
-  logic        [          MagW2-1:0] err_mag;
-  logic                              s5_valid_q;
-  logic                              s5_adc_q;
-  logic                              s5_counted_q;
-  logic                              s5_binned_q;
-  logic                              s5_nonneg_q;
-  logic signed [      SlopeErrW-1:0] s5_slope_q;
-  logic        [         PdIdxW-1:0] s5_index_q;
-  logic        [      PdInterpW-1:0] s5_frac_q;
-  logic signed [       ErrW+HalfW:0] s5_weight_low_q;
-  logic signed [       ErrW+HalfW:0] s5_weight_high_q;
-  logic        [        2*HalfW-1:0] s5_sq_low_q;
-  logic        [            SqW-1:0] s5_sq_mid_q;
-  logic        [            SqW-1:0] s5_sq_high_q;
+  // Stage 8, e before saturation
+  logic s8_adc_q;
+  logic s8_binned_q;
+  logic [PdIdxW-1:0] s8_index_q;
+  logic [PdInterpW-1:0] s8_frac_q;
+  logic signed [CalAccW-1:0] s8_err_q;
 
-  // Stage 6, weight and square
-  logic signed [          WideW-1:0] weight_wide;
-  logic                              s6_valid_q;
-  logic                              s6_adc_q;
-  logic                              s6_counted_q;
-  logic                              s6_binned_q;
-  logic                              s6_nonneg_q;
-  logic signed [      SlopeErrW-1:0] s6_slope_q;
-  logic        [         PdIdxW-1:0] s6_index_q;
-  logic        [       FracOneW-1:0] s6_frac_low_q;
-  logic        [       FracOneW-1:0] s6_frac_high_q;
-  logic signed [        CalAccW-1:0] s6_weight_q;
-  logic        [            SqW-1:0] s6_sq_q;
+  // Stage 9, saturated e and |e|
+  logic err_high;
+  logic err_low;
+  logic [MagW2-1:0] err_abs;
+  logic s9_adc_q;
+  logic s9_binned_q;
+  logic [PdIdxW-1:0] s9_index_q;
+  logic [PdInterpW-1:0] s9_frac_q;
+  logic signed [ErrW-1:0] s9_err_q;
+  logic [MagW2-1:0] s9_mag_q;
+  logic [PdStepW-1:0] s9_step_q;
 
-  // Stage 7, node weight partials
-  logic                              s7_bin_q;
-  logic        [         PdIdxW-1:0] s7_index_q;
-  logic        [           BotW-1:0] s7_low_bot_q;
-  logic signed [           TopW-1:0] s7_low_top_q;
-  logic        [           BotW-1:0] s7_high_bot_q;
-  logic signed [           TopW-1:0] s7_high_top_q;
-  logic signed [      NodeWideW-1:0] low_wide;
-  logic signed [      NodeWideW-1:0] high_wide;
-  logic signed [        CalAccW-1:0] weight_low;
-  logic signed [        CalAccW-1:0] weight_high;
+  // Stage 10, products of the digits of |e|, and of the digits of e and the bytes of the step
+  logic signed [ErrDigitW:0] err_digit[2];
+  logic signed [ByteW:0] step_byte[StepBytes];
+  logic s10_adc_q;
+  logic s10_binned_q;
+  logic [PdIdxW-1:0] s10_index_q;
+  logic [PdInterpW-1:0] s10_frac_q;
+  logic [2*MagLoW-1:0] s10_sq_ll_q;
+  logic [MagLoW+MagHiW-1:0] s10_sq_hl_q;
+  logic [2*MagHiW-1:0] s10_sq_hh_q;
+  logic signed [WeightPpW-1:0] s10_weight_pp_q[2][StepBytes];
 
-  // Sums
-  logic        [           SqSumW:0] sq_sum_next;
-  logic        [         SqSumW-1:0] sq_sum_q;
-  logic        [           CntW-1:0] count_q;
-  logic signed [      SlopeSumW-1:0] slope_sum_q;
-  logic        [           CntW-1:0] slope_count_q;
+  // Stage 11, e x step per byte of the step
+  logic [SqW-1:0] sq_parts;
+  logic [SqW-1:0] sq_cross;
+  logic s11_binned_q;
+  logic [PdIdxW-1:0] s11_index_q;
+  logic [PdInterpW-1:0] s11_frac_q;
+  logic signed [WeightByteW-1:0] s11_weight_byte_q[StepBytes];
+
+  // Stage 12, e x step per half of the step
+  logic s12_binned_q;
+  logic [PdIdxW-1:0] s12_index_q;
+  logic [PdInterpW-1:0] s12_frac_q;
+  logic signed [WeightPairW-1:0] s12_weight_lo_q;
+  logic signed [WeightPairW-1:0] s12_weight_hi_q;
+
+  // Stage 13, lower part of w
+  logic [WeightMidW:0] weight_mid;
+  logic s13_binned_q;
+  logic [PdIdxW-1:0] s13_index_q;
+  logic [PdInterpW-1:0] s13_frac_q;
+  logic [WeightLowW-1:0] s13_weight_lo_q;
+  logic s13_weight_carry_q;
+  logic s13_weight_lo_neg_q;
+  logic signed [WeightHiTopW-1:0] s13_weight_top_q;
+
+  // Stage 14, w = floor(e x step / 2^21)
+  logic signed [WeightTopW-1:0] weight_top;
+  logic s14_binned_q;
+  logic [PdIdxW-1:0] s14_index_q;
+  logic [PdInterpW-1:0] s14_frac_q;
+  logic signed [CalAccW-1:0] s14_weight_q;
+
+  // Stage 15, products of the bytes of w and f
+  logic signed [ByteW:0] weight_byte[WBytes];
+  logic s15_binned_q;
+  logic [PdIdxW-1:0] s15_index_q;
+  logic signed [CalAccW-1:0] s15_weight_q;
+  logic signed [NodePpW-1:0] s15_node_pp_q[WBytes];
+
+  // Stage 16, w x f per half of w
+  logic s16_binned_q;
+  logic [PdIdxW-1:0] s16_index_q;
+  logic signed [CalAccW-1:0] s16_weight_q;
+  logic [NodeHalfW-1:0] s16_bot_q;
+  logic signed [NodeHalfW-1:0] s16_top_q;
+
+  // Stage 17, lower part of v = w x f
+  logic [HalfW:0] node_mid;
+  logic s17_binned_q;
+  logic [PdIdxW-1:0] s17_index_q;
+  logic signed [CalAccW-1:0] s17_weight_q;
+  logic [HalfW-1:0] s17_mid_q;
+  logic [NodeLowW-1:0] s17_low_q;
+  logic s17_rem_q;
+  logic s17_carry_q;
+  logic [NodeTopW-1:0] s17_top_q;
+
+  // Stage 18, floor(v / 2^10) and the lower half of the other node's weight
+  logic signed [CalAccW-1:0] node_high;
+  logic [HalfW-1:0] node_high_inv;
+  logic [HalfW:0] node_low_lo;
+  logic s18_binned_q;
+  logic [PdIdxW-1:0] s18_index_q;
+  logic signed [CalAccW-1:0] s18_high_q;
+  logic [HalfW-1:0] s18_low_lo_q;
+  logic s18_low_carry_q;
+  logic [AccTopW-1:0] s18_weight_top_q;
+
+  // Stage 19, both node weights
+  logic signed [CalAccW-1:0] node_low;
+  logic s19_binned_q;
+  logic [PdIdxW-1:0] s19_index_q;
+  logic signed [CalAccW-1:0] s19_low_q;
+  logic signed [CalAccW-1:0] s19_high_q;
+
+  // Sums, cleared one clock after clear_i, when no sample that counts is left in flight
+  logic clear_q;
+  logic [SqLoW+1:0] sq_lo_d;
+  logic [SqHiW+1:0] sq_hi_d;
+  logic [HalfW:0] slope_lo_d;
+  logic [HalfW:0] slope_mid_d;
+  logic [CntW-1:0] count_q;
+  logic [CntW-1:0] slope_count_q;
+  logic signed [SlopeErrW-1:0] slope_add_q;
+  logic [HalfW-1:0] slope_lo_q;
+  logic slope_lo_carry_q;
+  logic signed [SlopeTopW-1:0] slope_mid_add_q;
+  logic [HalfW-1:0] slope_mid_q;
+  logic slope_mid_carry_q;
+  logic slope_neg_q;
+  logic [SlopeHiW-1:0] slope_hi_q;
+  logic [SqW-1:0] sq_parts_q;
+  logic [SqW-1:0] sq_cross_q;
+  logic [SqLoW-1:0] sq_lo_q;
+  logic [1:0] sq_carry_q;
+  logic [SqHiW-1:0] sq_hi_add_q;
+  logic [SqHiW-1:0] sq_hi_q;
 
   // Accumulator RAM and read-modify-write
-  rmw_e                              rmw_q;
-  logic        [         PdIdxW-1:0] rmw_index_q;
-  logic signed [        CalAccW-1:0] rmw_weight_q;
-  logic signed [        CalAccW-1:0] rmw_weight_high_q;
-  logic signed [        CalAccW-1:0] rmw_sum_q;
-  logic        [      PdEntries-1:0] node_valid_q;
-  logic                              read_valid_q;
-  logic                              ram_req;
-  logic                              ram_we;
-  logic        [         PdIdxW-1:0] ram_addr;
-  logic signed [        CalAccW-1:0] ram_wdata;
-  logic signed [        CalAccW-1:0] ram_rdata;
-  logic signed [        CalAccW-1:0] node_value;
-  logic signed [          CalAccW:0] node_sum;
-  logic signed [        CalAccW-1:0] node_sum_sat;
+  rmw_e rmw_q;
+  logic [PdIdxW-1:0] rmw_index_q;
+  logic signed [CalAccW-1:0] rmw_weight_q;
+  logic signed [CalAccW-1:0] rmw_weight_high_q;
+  logic signed [CalAccW-1:0] rmw_node_q;
+  logic [HalfW:0] rmw_lo;
+  logic [HalfW-1:0] rmw_lo_q;
+  logic rmw_carry_q;
+  logic signed [AccTopW-1:0] rmw_node_top_q;
+  logic signed [AccTopW-1:0] rmw_weight_top_q;
+  logic signed [AccTopW:0] rmw_top;
+  logic signed [CalAccW-1:0] rmw_sum_q;
+  logic [PdEntries-1:0] node_valid_q;
+  logic read_valid_q;
+  logic ram_req;
+  logic ram_we;
+  logic [PdIdxW-1:0] ram_addr;
+  logic signed [CalAccW-1:0] ram_wdata;
+  logic signed [CalAccW-1:0] ram_rdata;
+  logic signed [CalAccW-1:0] node_value;
 
-  // Keep the fields and product bits that binning does not use
-  logic                              unused_bits;
+  // Keep the fields and the product bits that binning does not use
+  logic unused_bits;
   assign unused_bits = ^{mon_i.ended, mon_i.phase, mon_i.mag, mon_i.profile, mon_i.chirp,
-                         err_wide[CalScaleW-1:0], ref_sum_d[RefShift-1:0], weight_wide[WeightShift-1:0],
-                         low_wide[NodeWideW-1:CalAccW+PdInterpW], low_wide[PdInterpW-1:0],
-                         high_wide[NodeWideW-1:CalAccW+PdInterpW], high_wide[PdInterpW-1:0]};
+                         s3_pos_lo_q[PdPosFracW-PdInterpW-1:0], ref_sum[RefShift-1:0],
+                         s6_scale_lo_q[HalfW-1:0], s6_scale_hi_q[ScalePairW-1],
+                         s12_weight_lo_q[HalfW-1:0], weight_mid[WeightShift-HalfW-1:0],
+                         s16_top_q[NodeHalfW-1]};
+
+  // Move the flags along, and drop the samples in flight from the pass on a clear
+  assign taken = sample_i && mon_i.accepted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      counted_q <= '0;
+      clear_q   <= 1'b0;
+    end else begin
+      valid_q   <= {valid_q[Stages-2:0], taken};
+      counted_q <= {counted_q[Stages-2:0], taken && counted_i} & {Stages{!clear_i}};
+      clear_q   <= clear_i;
+    end
+  end
 
   // Capture accepted samples with their measured index
-  // A ramp sample also carries e_s - c, so that stage 1 forms P - R - c with
-  // the same three-input add as P - R.
+  // The position's products take the step from a copy of their own, so that no register
+  // drives all the products of the step.
   assign km = KmW'(mon_i.k) - KmW'(latency_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s0_valid_q      <= 1'b0;
-      s0_first_q      <= 1'b0;
-      s0_adc_q        <= 1'b0;
-      s0_counted_q    <= 1'b0;
-      s0_slope_q      <= '0;
-      s0_slope_corr_q <= '0;
-      s0_km_q         <= '0;
-    end else begin
-      s0_valid_q <= sample_i && mon_i.accepted;
-      if (sample_i) begin
-        s0_first_q      <= mon_i.first;
-        s0_adc_q        <= mon_i.adc;
-        s0_counted_q    <= counted_i;
-        s0_slope_q      <= mon_i.slope_err;
-        s0_slope_corr_q <= SlopeCorrW'(mon_i.slope_err);
-        if (!km[KmW-1]) begin
-          s0_slope_corr_q <= SlopeCorrW'(mon_i.slope_err) - SlopeCorrW'(corr_i);
+      s0_first_q <= 1'b0;
+      s0_adc_q   <= 1'b0;
+      s0_slope_q <= '0;
+      s0_step_q  <= '0;
+      s0_km_q    <= '0;
+    end else if (sample_i) begin
+      s0_first_q <= mon_i.first;
+      s0_adc_q   <= mon_i.adc;
+      s0_slope_q <= mon_i.slope_err;
+      s0_step_q  <= step_i;
+      s0_km_q    <= km;
+    end
+  end
+
+  // Place the sample against the window and the reference interval
+  assign s0_nonneg  = !s0_km_q[KmW-1];
+  assign s0_before  = s0_km_q < -$signed(KmW'(advance_i));
+  assign s0_in_ref  = s0_km_q >= -$signed(KmW'(advance_i)) - $signed(KmW'(RefSpan));
+
+  // Running error from the chirp's first accepted sample, lower half
+  // P is zero at the first sample, and so is its e_s.
+  assign phase_lo_d = s0_first_q ? '0 : {1'b0, phase_lo_q} + {1'b0, s0_slope_q[HalfW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_lo_q       <= '0;
+      s1_first_q       <= 1'b0;
+      s1_before_q      <= 1'b0;
+      s1_in_ref_q      <= 1'b0;
+      s1_nonneg_q      <= 1'b0;
+      s1_adc_q         <= 1'b0;
+      s1_phase_carry_q <= 1'b0;
+      s1_slope_top_q   <= '0;
+      s1_corr_q        <= '0;
+      s1_pos_pp_q      <= '0;
+    end else if (valid_q[0]) begin
+      phase_lo_q       <= phase_lo_d[HalfW-1:0];
+      s1_first_q       <= s0_first_q;
+      s1_before_q      <= s0_before;
+      s1_in_ref_q      <= s0_before && s0_in_ref;
+      s1_nonneg_q      <= s0_nonneg;
+      s1_adc_q         <= s0_adc_q;
+      s1_phase_carry_q <= phase_lo_d[HalfW];
+      s1_slope_top_q   <= s0_slope_q[SlopeErrW-1:HalfW];
+      s1_corr_q        <= s0_nonneg ? corr_i : '0;
+      for (int d = 0; d < 2; d++) begin
+        for (int b = 0; b < StepBytes; b++) begin
+          s1_pos_pp_q[d][b] <= s0_km_q[d*KmDigitW+:KmDigitW] * s0_step_q[b*ByteW+:ByteW];
         end
-        s0_km_q <= km;
       end
     end
   end
 
-  // Running error from the chirp's first accepted sample, and its offset from the reference
-  assign s0_before = s0_km_q < -$signed(KmW'(advance_i));
-  assign s0_in_ref = s0_km_q >= -$signed(KmW'(advance_i)) - $signed(KmW'(RefSpan));
+  // Upper half of P
+  assign phase_hi_d = s1_first_q ? '0 :
+      phase_hi_q + HalfW'(s1_slope_top_q) + HalfW'(s1_phase_carry_q);
 
-  // P and R are zero at the first sample, and so is its e_s
-  always_comb begin
-    phase_err_d = phase_err_q + CalAccW'(s0_slope_q);
-    dev_d       = phase_err_q + CalAccW'(s0_slope_corr_q) - ref_q;
-    if (s0_first_q) begin
-      phase_err_d = '0;
-      dev_d       = CalAccW'(s0_slope_corr_q);
-    end
-    if (s0_before) begin
-      dev_d = '0;
-    end
-  end
+  // Form P - R - c from the new P, as P + ~R + ~c + 2, lower half first
+  // At the first sample R still holds the last chirp's value, which counts as zero.
+  assign phase_err = {phase_hi_q, phase_lo_q};
+  assign ref_inv = ~(s1_first_q ? '0 : ref_q[HalfW-1:0]);
+  assign corr_inv = ~s1_corr_q[HalfW-1:0];
+  assign dev_lo = (HalfW + 2)'(phase_lo_q) + (HalfW + 2)'(ref_inv) + (HalfW + 2)'(corr_inv)
+      + (HalfW + 2)'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_err_q   <= '0;
-      s1_valid_q    <= 1'b0;
-      s1_first_q    <= 1'b0;
-      s1_before_q   <= 1'b0;
-      s1_in_ref_q   <= 1'b0;
-      s1_dev_q      <= '0;
-      s1_adc_q      <= 1'b0;
-      s1_counted_q  <= 1'b0;
-      s1_binned_q   <= 1'b0;
-      s1_slope_q    <= '0;
-      s1_pos_low_q  <= '0;
-      s1_pos_high_q <= '0;
-    end else begin
-      s1_valid_q <= s0_valid_q;
-      if (s0_valid_q) begin
-        phase_err_q   <= phase_err_d;
-        s1_first_q    <= s0_first_q;
-        s1_before_q   <= s0_before;
-        s1_in_ref_q   <= s0_before && s0_in_ref;
-        s1_dev_q      <= dev_d;
-        s1_adc_q      <= s0_adc_q;
-        s1_counted_q  <= s0_counted_q;
-        s1_binned_q   <= !s0_km_q[KmW-1];
-        s1_slope_q    <= s0_slope_q;
-        s1_pos_low_q  <= s0_km_q[KmW-2:0] * step_i[HalfW-1:0];
-        s1_pos_high_q <= s0_km_q[KmW-2:0] * step_i[PdStepW-1:HalfW];
+      phase_hi_q     <= '0;
+      s2_first_q     <= 1'b0;
+      s2_before_q    <= 1'b0;
+      s2_in_ref_q    <= 1'b0;
+      s2_nonneg_q    <= 1'b0;
+      s2_adc_q       <= 1'b0;
+      s2_dev_lo_q    <= '0;
+      s2_dev_carry_q <= '0;
+      s2_corr_top_q  <= '0;
+      s2_pos_byte_q  <= '0;
+    end else if (valid_q[1]) begin
+      phase_hi_q     <= phase_hi_d;
+      s2_first_q     <= s1_first_q;
+      s2_before_q    <= s1_before_q;
+      s2_in_ref_q    <= s1_in_ref_q;
+      s2_nonneg_q    <= s1_nonneg_q;
+      s2_adc_q       <= s1_adc_q;
+      s2_dev_lo_q    <= dev_lo[HalfW-1:0];
+      s2_dev_carry_q <= dev_lo[HalfW+1:HalfW];
+      s2_corr_top_q  <= s1_corr_q[MonCorrW-1:HalfW];
+      for (int b = 0; b < StepBytes; b++) begin
+        s2_pos_byte_q[b] <= PosByteW'(s1_pos_pp_q[0][b]) + (PosByteW'(s1_pos_pp_q[1][b]) << KmDigitW);
       end
     end
   end
 
-  // Sum P over the interval's samples, the mean once all 32 are in, else the last P
-  // The interval ends at the window and holds at most 32 samples, so its 32nd is the
-  // last sample before the window. The reference settles one clock after P, before
-  // the next sample reaches stage 1.
-  always_comb begin
-    ref_count_d = s1_first_q ? '0 : ref_count_q;
-    ref_sum_d   = s1_first_q ? '0 : ref_sum_q;
-    if (s1_in_ref_q) begin
-      ref_count_d = ref_count_d + RefCountW'(1);
-      ref_sum_d   = ref_sum_d + RefSumW'(phase_err_q);
+  // Finish P - R - c, zero before the window
+  assign ref_hi_inv = ~(s2_first_q ? '0 : ref_q[CalAccW-1:HalfW]);
+  assign corr_hi_inv = ~HalfW'(s2_corr_top_q);
+  assign dev_hi = phase_hi_q + ref_hi_inv + corr_hi_inv + HalfW'(s2_dev_carry_q);
+
+  // Sum P over the interval's samples, lower half, and count them
+  assign phase_wide = RefSumW'(phase_err);
+  assign ref_lo_d = (s2_first_q ? '0 : {1'b0, ref_lo_q})
+      + (s2_in_ref_q ? {1'b0, phase_wide[RefLoW-1:0]} : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_lo_q       <= '0;
+      ref_count_q    <= '0;
+      s3_first_q     <= 1'b0;
+      s3_before_q    <= 1'b0;
+      s3_in_ref_q    <= 1'b0;
+      s3_nonneg_q    <= 1'b0;
+      s3_adc_q       <= 1'b0;
+      s3_ref_carry_q <= 1'b0;
+      s3_dev_q       <= '0;
+      s3_pos_lo_q    <= '0;
+      s3_pos_hi_q    <= '0;
+    end else if (valid_q[2]) begin
+      ref_lo_q       <= ref_lo_d[RefLoW-1:0];
+      ref_count_q    <= (s2_first_q ? '0 : ref_count_q) + RefCountW'(s2_in_ref_q);
+      s3_first_q     <= s2_first_q;
+      s3_before_q    <= s2_before_q;
+      s3_in_ref_q    <= s2_in_ref_q;
+      s3_nonneg_q    <= s2_nonneg_q;
+      s3_adc_q       <= s2_adc_q;
+      s3_ref_carry_q <= ref_lo_d[RefLoW];
+      s3_dev_q       <= s2_before_q ? '0 : {dev_hi, s2_dev_lo_q};
+      s3_pos_lo_q    <= PosPairW'(s2_pos_byte_q[0]) + (PosPairW'(s2_pos_byte_q[1]) << ByteW);
+      s3_pos_hi_q    <= PosPairW'(s2_pos_byte_q[2]) + (PosPairW'(s2_pos_byte_q[3]) << ByteW);
     end
+  end
+
+  // Upper half of the interval sum
+  assign ref_hi_d = (s3_first_q ? '0 : ref_hi_q) + (s3_in_ref_q ? phase_wide[RefSumW-1:RefLoW] : '0)
+      + RefHiW'(s3_ref_carry_q);
+
+  // Add the halves of the position, lower part
+  assign pos_mid = (PosMidW + 1)'(s3_pos_lo_q[PosPairW-1:HalfW])
+      + (PosMidW + 1)'(s3_pos_hi_q[PosMidW-1:0]);
+
+  // Multiply the bytes of P - R - c by the bytes of the scale, the top bytes signed
+  always_comb begin
+    for (int d = 0; d < DevBytes; d++) begin
+      dev_byte[d] = {d == DevBytes - 1 && s3_dev_q[d*ByteW+ByteW-1], s3_dev_q[d*ByteW+:ByteW]};
+    end
+    scale_byte[0] = {1'b0, scale_i[ByteW-1:0]};
+    scale_byte[1] = {scale_i[CalScaleW-1], scale_i[CalScaleW-1:ByteW]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_count_q <= '0;
-      ref_sum_q   <= '0;
-      ref_q       <= '0;
-    end else if (s1_valid_q) begin
-      ref_count_q <= ref_count_d;
-      ref_sum_q   <= ref_sum_d;
-      if (s1_first_q) begin
+      ref_hi_q       <= '0;
+      s4_first_q     <= 1'b0;
+      s4_before_q    <= 1'b0;
+      s4_in_ref_q    <= 1'b0;
+      s4_nonneg_q    <= 1'b0;
+      s4_adc_q       <= 1'b0;
+      s4_scale_pp_q  <= '{default: '0};
+      s4_pos_q       <= '0;
+      s4_pos_carry_q <= 1'b0;
+      s4_pos_top_q   <= '0;
+    end else if (valid_q[3]) begin
+      ref_hi_q    <= ref_hi_d;
+      s4_first_q  <= s3_first_q;
+      s4_before_q <= s3_before_q;
+      s4_in_ref_q <= s3_in_ref_q;
+      s4_nonneg_q <= s3_nonneg_q;
+      s4_adc_q    <= s3_adc_q;
+      for (int d = 0; d < DevBytes; d++) begin
+        for (int h = 0; h < 2; h++) begin
+          s4_scale_pp_q[d][h] <= dev_byte[d] * scale_byte[h];
+        end
+      end
+      s4_pos_q       <= {pos_mid[PosMidW-1:0], s3_pos_lo_q[HalfW-1:PdPosFracW-PdInterpW]};
+      s4_pos_carry_q <= pos_mid[PosMidW];
+      s4_pos_top_q   <= s3_pos_hi_q[PosPairW-1:PosMidW];
+    end
+  end
+
+  // The mean of the interval once all 32 samples are in, else the last P before the window
+  // The interval ends at the window and holds at most 32 samples, so its 32nd is the last
+  // sample before the window. The reference is loaded RefStage clocks after the sample's
+  // capture, long before the next sample forms P - R - c.
+  assign ref_sum = {ref_hi_q, ref_lo_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q <= '0;
+    end else if (valid_q[4]) begin
+      if (s4_first_q) begin
         ref_q <= '0;
       end
-      if (s1_before_q) begin
-        if (s1_in_ref_q && (ref_count_d == RefFull)) begin
-          ref_q <= ref_sum_d[RefSumW-1:RefShift];
+      if (s4_before_q) begin
+        if (s4_in_ref_q && (ref_count_q == RefFull)) begin
+          ref_q <= ref_sum[RefSumW-1:RefShift];
         end else begin
-          ref_q <= phase_err_q;
+          ref_q <= phase_err;
         end
       end
     end
   end
 
-  // Split the error scaling and sum the position
+  // Finish the position and find the node
+  assign pos = {s4_pos_top_q + PosTopW'(s4_pos_carry_q), s4_pos_q, (PdPosFracW - PdInterpW)'(0)};
+
+  // Add the scale products of each byte of P - R - c
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q    <= 1'b0;
-      s2_adc_q      <= 1'b0;
-      s2_counted_q  <= 1'b0;
-      s2_binned_q   <= 1'b0;
-      s2_slope_q    <= '0;
-      s2_err_low_q  <= '0;
-      s2_err_high_q <= '0;
-      s2_pos_q      <= '0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_adc_q      <= s1_adc_q;
-        s2_counted_q  <= s1_counted_q;
-        s2_binned_q   <= s1_binned_q;
-        s2_slope_q    <= s1_slope_q;
-        s2_err_low_q  <= $signed({1'b0, s1_dev_q[HalfW-1:0]}) * scale_i;
-        s2_err_high_q <= $signed(s1_dev_q[CalAccW-1:HalfW]) * scale_i;
-        s2_pos_q      <= PosW'(s1_pos_low_q) + (PosW'(s1_pos_high_q) << HalfW);
+      s5_adc_q        <= 1'b0;
+      s5_binned_q     <= 1'b0;
+      s5_index_q      <= '0;
+      s5_frac_q       <= '0;
+      s5_scale_byte_q <= '{default: '0};
+    end else if (valid_q[4]) begin
+      s5_adc_q    <= s4_adc_q;
+      s5_binned_q <= s4_nonneg_q && (pos < PosLimit);
+      s5_index_q  <= pos[PdPosFracW+:PdIdxW];
+      s5_frac_q   <= pos[PdPosFracW-1-:PdInterpW];
+      for (int d = 0; d < DevBytes; d++) begin
+        s5_scale_byte_q[d] <= ScaleByteW'(s4_scale_pp_q[d][0])
+            + (ScaleByteW'(s4_scale_pp_q[d][1]) <<< ByteW);
       end
     end
   end
 
-  // Combine the scaled error and find the node
-  assign err_wide = (ScaleProdW'(s2_err_high_q) <<< HalfW) + ScaleProdW'(s2_err_low_q);
+  // Pair the bytes into the halves of P - R - c times the scale
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_adc_q      <= 1'b0;
+      s6_binned_q   <= 1'b0;
+      s6_index_q    <= '0;
+      s6_frac_q     <= '0;
+      s6_scale_lo_q <= '0;
+      s6_scale_hi_q <= '0;
+    end else if (valid_q[5]) begin
+      s6_adc_q <= s5_adc_q;
+      s6_binned_q <= s5_binned_q;
+      s6_index_q <= s5_index_q;
+      s6_frac_q <= s5_frac_q;
+      s6_scale_lo_q <= ScalePairW'(s5_scale_byte_q[0])
+          + (ScalePairW'(s5_scale_byte_q[1]) <<< ByteW);
+      s6_scale_hi_q <= ScalePairW'(s5_scale_byte_q[2])
+          + (ScalePairW'(s5_scale_byte_q[3]) <<< ByteW);
+    end
+  end
+
+  // e = floor(lo / 2^16) + hi, the bits 47:16 of the product, lower half first
+  assign err_lo = (HalfW + 1)'(s6_scale_lo_q[2*HalfW-1:HalfW])
+      + (HalfW + 1)'(s6_scale_hi_q[HalfW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q   <= 1'b0;
-      s3_adc_q     <= 1'b0;
-      s3_counted_q <= 1'b0;
-      s3_binned_q  <= 1'b0;
-      s3_nonneg_q  <= 1'b0;
-      s3_slope_q   <= '0;
-      s3_err_q     <= '0;
-      s3_index_q   <= '0;
-      s3_frac_q    <= '0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-      if (s2_valid_q) begin
-        s3_adc_q     <= s2_adc_q;
-        s3_counted_q <= s2_counted_q;
-        s3_binned_q  <= s2_binned_q;
-        s3_nonneg_q  <= s2_binned_q;
-        s3_slope_q   <= s2_slope_q;
-        s3_err_q     <= err_wide[ScaleProdW-1:CalScaleW];
-        s3_index_q   <= s2_pos_q[PdPosFracW+:PdIdxW];
-        s3_frac_q    <= s2_pos_q[PdPosFracW-1-:PdInterpW];
-        if (s2_pos_q >= PosLimit) begin
-          s3_binned_q <= 1'b0;
+      s7_adc_q          <= 1'b0;
+      s7_binned_q       <= 1'b0;
+      s7_index_q        <= '0;
+      s7_frac_q         <= '0;
+      s7_err_lo_q       <= '0;
+      s7_err_carry_q    <= 1'b0;
+      s7_scale_lo_neg_q <= 1'b0;
+      s7_scale_hi_q     <= '0;
+    end else if (valid_q[6]) begin
+      s7_adc_q          <= s6_adc_q;
+      s7_binned_q       <= s6_binned_q;
+      s7_index_q        <= s6_index_q;
+      s7_frac_q         <= s6_frac_q;
+      s7_err_lo_q       <= err_lo[HalfW-1:0];
+      s7_err_carry_q    <= err_lo[HalfW];
+      s7_scale_lo_neg_q <= s6_scale_lo_q[ScalePairW-1];
+      s7_scale_hi_q     <= s6_scale_hi_q[2*HalfW-1:HalfW];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s8_adc_q    <= 1'b0;
+      s8_binned_q <= 1'b0;
+      s8_index_q  <= '0;
+      s8_frac_q   <= '0;
+      s8_err_q    <= '0;
+    end else if (valid_q[7]) begin
+      s8_adc_q <= s7_adc_q;
+      s8_binned_q <= s7_binned_q;
+      s8_index_q <= s7_index_q;
+      s8_frac_q <= s7_frac_q;
+      s8_err_q <= {
+        s7_scale_hi_q + {HalfW{s7_scale_lo_neg_q}} + HalfW'(s7_err_carry_q), s7_err_lo_q
+      };
+    end
+  end
+
+  // Saturate e to the datapath width, and take |e| beside it
+  // The weight's products take the step from a copy of their own, loaded with the sample.
+  assign err_high = s8_err_q > CalAccW'(ErrMax);
+  assign err_low  = s8_err_q < CalAccW'(ErrMin);
+  assign err_abs  = s8_err_q[ErrW-1] ? MagW2'(-s8_err_q[ErrW-1:0]) : s8_err_q[MagW2-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s9_adc_q    <= 1'b0;
+      s9_binned_q <= 1'b0;
+      s9_index_q  <= '0;
+      s9_frac_q   <= '0;
+      s9_err_q    <= '0;
+      s9_mag_q    <= '0;
+      s9_step_q   <= '0;
+    end else if (valid_q[8]) begin
+      s9_adc_q    <= s8_adc_q;
+      s9_binned_q <= s8_binned_q;
+      s9_index_q  <= s8_index_q;
+      s9_frac_q   <= s8_frac_q;
+      s9_step_q   <= step_i;
+      if (err_high) begin
+        s9_err_q <= ErrMax;
+        s9_mag_q <= ErrMax[MagW2-1:0];
+      end else if (err_low) begin
+        s9_err_q <= ErrMin;
+        s9_mag_q <= ErrMax[MagW2-1:0];
+      end else begin
+        s9_err_q <= s8_err_q[ErrW-1:0];
+        s9_mag_q <= err_abs;
+      end
+    end
+  end
+
+  // Square the digits of |e|, and multiply the digits of e, the upper one signed, by the bytes
+  // of the step
+  always_comb begin
+    err_digit[0] = {1'b0, s9_err_q[ErrDigitW-1:0]};
+    err_digit[1] = {s9_err_q[ErrW-1], s9_err_q[ErrW-1:ErrDigitW]};
+    for (int b = 0; b < StepBytes; b++) begin
+      step_byte[b] = {1'b0, s9_step_q[b*ByteW+:ByteW]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s10_adc_q       <= 1'b0;
+      s10_binned_q    <= 1'b0;
+      s10_index_q     <= '0;
+      s10_frac_q      <= '0;
+      s10_sq_ll_q     <= '0;
+      s10_sq_hl_q     <= '0;
+      s10_sq_hh_q     <= '0;
+      s10_weight_pp_q <= '{default: '0};
+    end else if (valid_q[9]) begin
+      s10_adc_q    <= s9_adc_q;
+      s10_binned_q <= s9_binned_q;
+      s10_index_q  <= s9_index_q;
+      s10_frac_q   <= s9_frac_q;
+      s10_sq_ll_q  <= s9_mag_q[MagLoW-1:0] * s9_mag_q[MagLoW-1:0];
+      s10_sq_hl_q  <= s9_mag_q[MagW2-1:MagLoW] * s9_mag_q[MagLoW-1:0];
+      s10_sq_hh_q  <= s9_mag_q[MagW2-1:MagLoW] * s9_mag_q[MagW2-1:MagLoW];
+      for (int d = 0; d < 2; d++) begin
+        for (int b = 0; b < StepBytes; b++) begin
+          s10_weight_pp_q[d][b] <= err_digit[d] * step_byte[b];
         end
       end
     end
   end
 
-  // Saturate the error to the datapath width
+  // e^2 = hh x 2^20 + hl x 2^11 + ll, with the squares hh and ll side by side
+  assign sq_parts = {s10_sq_hh_q, s10_sq_ll_q};
+  assign sq_cross = SqW'(s10_sq_hl_q) << (MagLoW + 1);
+
+  // Add the step products of each byte of the step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s4_valid_q   <= 1'b0;
-      s4_adc_q     <= 1'b0;
-      s4_counted_q <= 1'b0;
-      s4_binned_q  <= 1'b0;
-      s4_nonneg_q  <= 1'b0;
-      s4_slope_q   <= '0;
-      s4_err_q     <= '0;
-      s4_index_q   <= '0;
-      s4_frac_q    <= '0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-      if (s3_valid_q) begin
-        s4_adc_q     <= s3_adc_q;
-        s4_counted_q <= s3_counted_q;
-        s4_binned_q  <= s3_binned_q;
-        s4_nonneg_q  <= s3_nonneg_q;
-        s4_slope_q   <= s3_slope_q;
-        s4_index_q   <= s3_index_q;
-        s4_frac_q    <= s3_frac_q;
-        if (s3_err_q > CalAccW'(ErrMax)) begin
-          s4_err_q <= ErrMax;
-        end else if (s3_err_q < CalAccW'(ErrMin)) begin
-          s4_err_q <= ErrMin;
-        end else begin
-          s4_err_q <= s3_err_q[ErrW-1:0];
-        end
+      s11_binned_q      <= 1'b0;
+      s11_index_q       <= '0;
+      s11_frac_q        <= '0;
+      s11_weight_byte_q <= '{default: '0};
+    end else if (valid_q[10]) begin
+      s11_binned_q <= s10_binned_q;
+      s11_index_q  <= s10_index_q;
+      s11_frac_q   <= s10_frac_q;
+      for (int b = 0; b < StepBytes; b++) begin
+        s11_weight_byte_q[b] <= WeightByteW'(s10_weight_pp_q[0][b])
+            + (WeightByteW'(s10_weight_pp_q[1][b]) <<< ErrDigitW);
       end
     end
   end
 
-  // Form the weight and square partial products
-  assign err_mag = s4_err_q[ErrW-1] ? MagW2'(-s4_err_q) : s4_err_q[MagW2-1:0];
+  // Pair the bytes into e x step_lo and e x step_hi
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s12_binned_q    <= 1'b0;
+      s12_index_q     <= '0;
+      s12_frac_q      <= '0;
+      s12_weight_lo_q <= '0;
+      s12_weight_hi_q <= '0;
+    end else if (valid_q[11]) begin
+      s12_binned_q <= s11_binned_q;
+      s12_index_q <= s11_index_q;
+      s12_frac_q <= s11_frac_q;
+      s12_weight_lo_q <= WeightPairW'(s11_weight_byte_q[0])
+          + (WeightPairW'(s11_weight_byte_q[1]) <<< ByteW);
+      s12_weight_hi_q <= WeightPairW'(s11_weight_byte_q[2])
+          + (WeightPairW'(s11_weight_byte_q[3]) <<< ByteW);
+    end
+  end
+
+  // Add e x step_lo and e x step_hi x 2^16, lower part
+  assign weight_mid = (WeightMidW + 1)'(s12_weight_lo_q[WeightPairW-1:HalfW])
+      + (WeightMidW + 1)'(s12_weight_hi_q[WeightMidW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s5_valid_q       <= 1'b0;
-      s5_adc_q         <= 1'b0;
-      s5_counted_q     <= 1'b0;
-      s5_binned_q      <= 1'b0;
-      s5_nonneg_q      <= 1'b0;
-      s5_slope_q       <= '0;
-      s5_index_q       <= '0;
-      s5_frac_q        <= '0;
-      s5_weight_low_q  <= '0;
-      s5_weight_high_q <= '0;
-      s5_sq_low_q      <= '0;
-      s5_sq_mid_q      <= '0;
-      s5_sq_high_q     <= '0;
-    end else begin
-      s5_valid_q <= s4_valid_q;
-      if (s4_valid_q) begin
-        s5_adc_q <= s4_adc_q;
-        s5_counted_q <= s4_counted_q;
-        s5_binned_q <= s4_binned_q;
-        s5_nonneg_q <= s4_nonneg_q;
-        s5_slope_q <= s4_slope_q;
-        s5_index_q <= s4_index_q;
-        s5_frac_q <= s4_frac_q;
-        s5_weight_low_q <= s4_err_q * $signed({1'b0, step_i[HalfW-1:0]});
-        s5_weight_high_q <= s4_err_q * $signed({1'b0, step_i[PdStepW-1:HalfW]});
-        s5_sq_low_q <= err_mag[HalfW-1:0] * err_mag[HalfW-1:0];
-        s5_sq_mid_q <= (SqW'(err_mag[MagW2-1:HalfW]) * SqW'(err_mag[HalfW-1:0])) << (HalfW + 1);
-        s5_sq_high_q     <= (SqW'(err_mag[MagW2-1:HalfW]) * SqW'(err_mag[MagW2-1:HalfW])) << (2 * HalfW);
+      s13_binned_q        <= 1'b0;
+      s13_index_q         <= '0;
+      s13_frac_q          <= '0;
+      s13_weight_lo_q     <= '0;
+      s13_weight_carry_q  <= 1'b0;
+      s13_weight_lo_neg_q <= 1'b0;
+      s13_weight_top_q    <= '0;
+    end else if (valid_q[12]) begin
+      s13_binned_q        <= s12_binned_q;
+      s13_index_q         <= s12_index_q;
+      s13_frac_q          <= s12_frac_q;
+      s13_weight_lo_q     <= weight_mid[WeightMidW-1:WeightShift-HalfW];
+      s13_weight_carry_q  <= weight_mid[WeightMidW];
+      s13_weight_lo_neg_q <= s12_weight_lo_q[WeightPairW-1];
+      s13_weight_top_q    <= s12_weight_hi_q[WeightPairW-1:WeightMidW];
+    end
+  end
+
+  // Upper part of e x step, bits 52:21 being w
+  assign weight_top = WeightTopW'(s13_weight_top_q) + {WeightTopW{s13_weight_lo_neg_q}}
+      + WeightTopW'(s13_weight_carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s14_binned_q <= 1'b0;
+      s14_index_q  <= '0;
+      s14_frac_q   <= '0;
+      s14_weight_q <= '0;
+    end else if (valid_q[13]) begin
+      s14_binned_q <= s13_binned_q;
+      s14_index_q  <= s13_index_q;
+      s14_frac_q   <= s13_frac_q;
+      s14_weight_q <= {weight_top, s13_weight_lo_q};
+    end
+  end
+
+  // Multiply the bytes of w by f, the top byte signed
+  always_comb begin
+    for (int b = 0; b < WBytes; b++) begin
+      weight_byte[b] = {
+        b == WBytes - 1 && s14_weight_q[b*ByteW+ByteW-1], s14_weight_q[b*ByteW+:ByteW]
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s15_binned_q  <= 1'b0;
+      s15_index_q   <= '0;
+      s15_weight_q  <= '0;
+      s15_node_pp_q <= '{default: '0};
+    end else if (valid_q[14]) begin
+      s15_binned_q <= s14_binned_q;
+      s15_index_q  <= s14_index_q;
+      s15_weight_q <= s14_weight_q;
+      for (int b = 0; b < WBytes; b++) begin
+        s15_node_pp_q[b] <= weight_byte[b] * $signed({1'b0, s14_frac_q});
       end
     end
   end
 
-  // Sum the partials, w = floor(e * step / 2^21)
-  assign weight_wide = WideW'(s5_weight_low_q) + (WideW'(s5_weight_high_q) <<< HalfW);
-
+  // Pair the bytes into w x f per half of w
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s6_valid_q     <= 1'b0;
-      s6_adc_q       <= 1'b0;
-      s6_counted_q   <= 1'b0;
-      s6_binned_q    <= 1'b0;
-      s6_nonneg_q    <= 1'b0;
-      s6_slope_q     <= '0;
-      s6_index_q     <= '0;
-      s6_frac_low_q  <= '0;
-      s6_frac_high_q <= '0;
-      s6_weight_q    <= '0;
-      s6_sq_q        <= '0;
-    end else begin
-      s6_valid_q <= s5_valid_q;
-      if (s5_valid_q) begin
-        s6_adc_q       <= s5_adc_q;
-        s6_counted_q   <= s5_counted_q;
-        s6_binned_q    <= s5_binned_q;
-        s6_nonneg_q    <= s5_nonneg_q;
-        s6_slope_q     <= s5_slope_q;
-        s6_index_q     <= s5_index_q;
-        s6_frac_low_q  <= FracOne - FracOneW'(s5_frac_q);
-        s6_frac_high_q <= FracOneW'(s5_frac_q);
-        s6_weight_q    <= weight_wide[WeightShift+:CalAccW];
-        s6_sq_q        <= SqW'(s5_sq_low_q) + s5_sq_mid_q + s5_sq_high_q;
-      end
+      s16_binned_q <= 1'b0;
+      s16_index_q  <= '0;
+      s16_weight_q <= '0;
+      s16_bot_q    <= '0;
+      s16_top_q    <= '0;
+    end else if (valid_q[15]) begin
+      s16_binned_q <= s15_binned_q;
+      s16_index_q  <= s15_index_q;
+      s16_weight_q <= s15_weight_q;
+      s16_bot_q    <= NodeHalfW'(s15_node_pp_q[0]) + (NodeHalfW'(s15_node_pp_q[1]) <<< ByteW);
+      s16_top_q    <= NodeHalfW'(s15_node_pp_q[2]) + (NodeHalfW'(s15_node_pp_q[3]) <<< ByteW);
     end
   end
 
-  // Split w x (2^10 - f) and w x f at bit 16 of w
+  // Sum the halves, lower part: v = bot + top x 2^16
+  assign node_mid = (HalfW + 1)'(s16_bot_q[NodeHalfW-1:HalfW]) + (HalfW + 1)'(s16_top_q[HalfW-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s7_bin_q      <= 1'b0;
-      s7_index_q    <= '0;
-      s7_low_bot_q  <= '0;
-      s7_low_top_q  <= '0;
-      s7_high_bot_q <= '0;
-      s7_high_top_q <= '0;
-    end else begin
-      s7_bin_q <= s6_valid_q && s6_counted_q && s6_binned_q;
-      if (s6_valid_q && s6_counted_q && s6_binned_q) begin
-        s7_index_q    <= s6_index_q;
-        s7_low_bot_q  <= s6_weight_q[HalfW-1:0] * s6_frac_low_q;
-        s7_low_top_q  <= $signed(s6_weight_q[CalAccW-1:HalfW]) * $signed({1'b0, s6_frac_low_q});
-        s7_high_bot_q <= s6_weight_q[HalfW-1:0] * s6_frac_high_q;
-        s7_high_top_q <= $signed(s6_weight_q[CalAccW-1:HalfW]) * $signed({1'b0, s6_frac_high_q});
-      end
+      s17_binned_q <= 1'b0;
+      s17_index_q  <= '0;
+      s17_weight_q <= '0;
+      s17_mid_q    <= '0;
+      s17_low_q    <= '0;
+      s17_rem_q    <= 1'b0;
+      s17_carry_q  <= 1'b0;
+      s17_top_q    <= '0;
+    end else if (valid_q[16]) begin
+      s17_binned_q <= s16_binned_q;
+      s17_index_q  <= s16_index_q;
+      s17_weight_q <= s16_weight_q;
+      s17_mid_q    <= node_mid[HalfW-1:0];
+      s17_low_q    <= s16_bot_q[HalfW-1:PdInterpW];
+      s17_rem_q    <= |s16_bot_q[PdInterpW-1:0];
+      s17_carry_q  <= node_mid[HalfW];
+      s17_top_q    <= s16_top_q[HalfW+:NodeTopW];
     end
   end
 
-  // Sum the partials of both node weights
-  // The bottom partials are unsigned, so they extend with zeros.
-  assign low_wide = (NodeWideW'(s7_low_top_q) <<< HalfW) + $signed(NodeWideW'(s7_low_bot_q));
-  assign high_wide = (NodeWideW'(s7_high_top_q) <<< HalfW) + $signed(NodeWideW'(s7_high_bot_q));
-
-  // Drop the 10 fraction bits, which rounds down
-  assign weight_low = low_wide[PdInterpW+:CalAccW];
-  assign weight_high = high_wide[PdInterpW+:CalAccW];
-
-  // Add to the pass sums, saturating the square sum
-  assign sq_sum_next = {1'b0, sq_sum_q} + (SqSumW + 1)'(s6_sq_q);
+  // The weight of G[i+1] is floor(v / 2^10), and that of G[i] is
+  // floor(w x (2^10 - f) / 2^10) = w - ceil(v / 2^10) = w + ~floor(v / 2^10) + (v mod 2^10 == 0)
+  assign node_high = {s17_top_q + NodeTopW'(s17_carry_q), s17_mid_q, s17_low_q};
+  assign node_high_inv = ~node_high[HalfW-1:0];
+  assign node_low_lo = (HalfW + 1)'(s17_weight_q[HalfW-1:0]) + (HalfW + 1)'(node_high_inv)
+      + (HalfW + 1)'(!s17_rem_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_sum_q      <= '0;
-      count_q       <= '0;
-      slope_sum_q   <= '0;
-      slope_count_q <= '0;
-    end else if (clear_i) begin
-      sq_sum_q      <= '0;
-      count_q       <= '0;
-      slope_sum_q   <= '0;
-      slope_count_q <= '0;
-    end else if (s6_valid_q && s6_counted_q) begin
-      if (s6_adc_q) begin
-        sq_sum_q <= sq_sum_next[SqSumW] ? '1 : sq_sum_next[SqSumW-1:0];
+      s18_binned_q     <= 1'b0;
+      s18_index_q      <= '0;
+      s18_high_q       <= '0;
+      s18_low_lo_q     <= '0;
+      s18_low_carry_q  <= 1'b0;
+      s18_weight_top_q <= '0;
+    end else if (valid_q[17]) begin
+      s18_binned_q     <= s17_binned_q;
+      s18_index_q      <= s17_index_q;
+      s18_high_q       <= node_high;
+      s18_low_lo_q     <= node_low_lo[HalfW-1:0];
+      s18_low_carry_q  <= node_low_lo[HalfW];
+      s18_weight_top_q <= s17_weight_q[CalAccW-1:HalfW];
+    end
+  end
+
+  // Finish the weight of G[i]
+  assign node_low = {
+    s18_weight_top_q + ~s18_high_q[CalAccW-1:HalfW] + AccTopW'(s18_low_carry_q), s18_low_lo_q
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s19_binned_q <= 1'b0;
+      s19_index_q  <= '0;
+      s19_low_q    <= '0;
+      s19_high_q   <= '0;
+    end else if (valid_q[18]) begin
+      s19_binned_q <= s18_binned_q;
+      s19_index_q  <= s18_index_q;
+      s19_low_q    <= node_low;
+      s19_high_q   <= s18_high_q;
+    end
+  end
+
+  // Add to the pass sums, the slope sum in three parts and the square sum in two, saturating
+  // Each sum adds a registered addend, which is zero in the clocks without a sample, so no
+  // enable reaches its adders. A sample counts for the slope sums with k_m >= 0, and for the
+  // square sum and the count with its adc bit set.
+  assign slope_lo_d = {1'b0, slope_lo_q} + {1'b0, slope_add_q[HalfW-1:0]};
+  assign slope_mid_d = {1'b0, slope_mid_q} + {1'b0, HalfW'(slope_mid_add_q)}
+      + (HalfW + 1)'(slope_lo_carry_q);
+  assign sq_lo_d = (SqLoW + 2)'(sq_lo_q) + (SqLoW + 2)'(sq_parts_q[SqLoW-1:0])
+      + (SqLoW + 2)'(sq_cross_q[SqLoW-1:0]);
+  assign sq_hi_d = (SqHiW + 2)'(sq_hi_q) + (SqHiW + 2)'(sq_hi_add_q) + (SqHiW + 2)'(sq_carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q           <= '0;
+      slope_count_q     <= '0;
+      slope_add_q       <= '0;
+      slope_lo_q        <= '0;
+      slope_lo_carry_q  <= 1'b0;
+      slope_mid_add_q   <= '0;
+      slope_mid_q       <= '0;
+      slope_mid_carry_q <= 1'b0;
+      slope_neg_q       <= 1'b0;
+      slope_hi_q        <= '0;
+      sq_parts_q        <= '0;
+      sq_cross_q        <= '0;
+      sq_lo_q           <= '0;
+      sq_carry_q        <= '0;
+      sq_hi_add_q       <= '0;
+      sq_hi_q           <= '0;
+    end else if (clear_q) begin
+      count_q           <= '0;
+      slope_count_q     <= '0;
+      slope_add_q       <= '0;
+      slope_lo_q        <= '0;
+      slope_lo_carry_q  <= 1'b0;
+      slope_mid_add_q   <= '0;
+      slope_mid_q       <= '0;
+      slope_mid_carry_q <= 1'b0;
+      slope_neg_q       <= 1'b0;
+      slope_hi_q        <= '0;
+      sq_parts_q        <= '0;
+      sq_cross_q        <= '0;
+      sq_lo_q           <= '0;
+      sq_carry_q        <= '0;
+      sq_hi_add_q       <= '0;
+      sq_hi_q           <= '0;
+    end else begin
+      if (counted_q[0] && s0_adc_q) begin
         if (count_q != '1) begin
           count_q <= count_q + CntW'(1);
         end
       end
-      if (s6_nonneg_q) begin
-        slope_sum_q <= slope_sum_q + SlopeSumW'(s6_slope_q);
+      if (counted_q[0] && s0_nonneg) begin
         if (slope_count_q != '1) begin
           slope_count_q <= slope_count_q + CntW'(1);
         end
       end
+      slope_add_q       <= (counted_q[0] && s0_nonneg) ? s0_slope_q : '0;
+      slope_lo_q        <= slope_lo_d[HalfW-1:0];
+      slope_lo_carry_q  <= slope_lo_d[HalfW];
+      slope_mid_add_q   <= slope_add_q[SlopeErrW-1:HalfW];
+      slope_mid_q       <= slope_mid_d[HalfW-1:0];
+      slope_mid_carry_q <= slope_mid_d[HalfW];
+      slope_neg_q       <= slope_mid_add_q[SlopeTopW-1];
+      slope_hi_q        <= slope_hi_q + {SlopeHiW{slope_neg_q}} + SlopeHiW'(slope_mid_carry_q);
+      sq_parts_q        <= (counted_q[SqStage] && s10_adc_q) ? sq_parts : '0;
+      sq_cross_q        <= (counted_q[SqStage] && s10_adc_q) ? sq_cross : '0;
+      sq_lo_q           <= sq_lo_d[SqLoW-1:0];
+      sq_carry_q        <= sq_lo_d[SqLoW+1:SqLoW];
+      sq_hi_add_q       <= SqHiW'(sq_parts_q[SqW-1:SqLoW]) + SqHiW'(sq_cross_q[SqW-1:SqLoW]);
+      if (sq_hi_d[SqHiW+1:SqHiW] != '0) begin
+        sq_lo_q <= '1;
+        sq_hi_q <= '1;
+      end else begin
+        sq_hi_q <= sq_hi_d[SqHiW-1:0];
+      end
     end
   end
 
-  assign sq_sum_o = sq_sum_q;
+  assign sq_sum_o = {sq_hi_q, sq_lo_q};
   assign count_o = count_q;
-  assign slope_sum_o = slope_sum_q;
+  assign slope_sum_o = {slope_hi_q, slope_mid_q, slope_lo_q};
   assign slope_count_o = slope_count_q;
 
-  // Read, add and write back G[i] and G[i+1]
+  // Read G[i] and G[i+1], add in two halves with saturation, and write both back
+  // The node read one clock ago is registered, then its sum with the weight takes a clock
+  // per half, so G[i] is written four clocks after its read and G[i+1] right after it.
+  assign rmw_lo = (HalfW + 1)'(rmw_node_q[HalfW-1:0]) + (HalfW + 1)'(rmw_weight_q[HalfW-1:0]);
+  assign rmw_top = (AccTopW + 1)'(rmw_node_top_q) + (AccTopW + 1)'(rmw_weight_top_q)
+      + (AccTopW + 1)'(rmw_carry_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rmw_q             <= RmwIdle;
       rmw_index_q       <= '0;
       rmw_weight_q      <= '0;
       rmw_weight_high_q <= '0;
+      rmw_node_q        <= '0;
+      rmw_lo_q          <= '0;
+      rmw_carry_q       <= 1'b0;
+      rmw_node_top_q    <= '0;
+      rmw_weight_top_q  <= '0;
       rmw_sum_q         <= '0;
       node_valid_q      <= '0;
       read_valid_q      <= 1'b0;
@@ -558,45 +1073,48 @@ module imf_cal_acc
       if (ram_req && ram_we) begin
         node_valid_q[ram_addr] <= 1'b1;
       end
-      if (clear_i) begin
+      if (clear_q) begin
         node_valid_q <= '0;
+      end
+      rmw_node_q       <= node_value;
+      rmw_lo_q         <= rmw_lo[HalfW-1:0];
+      rmw_carry_q      <= rmw_lo[HalfW];
+      rmw_node_top_q   <= rmw_node_q[CalAccW-1:HalfW];
+      rmw_weight_top_q <= rmw_weight_q[CalAccW-1:HalfW];
+      rmw_sum_q        <= {rmw_top[AccTopW-1:0], rmw_lo_q};
+      if (rmw_top[AccTopW] != rmw_top[AccTopW-1]) begin
+        rmw_sum_q <= rmw_top[AccTopW] ? AccMin : AccMax;
       end
       unique case (rmw_q)
         RmwIdle: begin
-          if (s7_bin_q) begin
+          if (counted_q[BinStage] && s19_binned_q) begin
             rmw_q             <= RmwReadLow;
-            rmw_index_q       <= s7_index_q;
-            rmw_weight_q      <= weight_low;
-            rmw_weight_high_q <= weight_high;
+            rmw_index_q       <= s19_index_q;
+            rmw_weight_q      <= s19_low_q;
+            rmw_weight_high_q <= s19_high_q;
           end
         end
         RmwReadLow:   rmw_q <= RmwReadHigh;
-        RmwReadHigh: begin
-          rmw_q        <= RmwWriteLow;
-          rmw_sum_q    <= node_sum_sat;
+        RmwReadHigh:  rmw_q <= RmwSumLow;
+        RmwSumLow: begin
+          rmw_q        <= RmwSumHigh;
           rmw_weight_q <= rmw_weight_high_q;
         end
-        RmwWriteLow: begin
-          rmw_q     <= RmwWriteHigh;
-          rmw_sum_q <= node_sum_sat;
-        end
+        RmwSumHigh:   rmw_q <= RmwWriteLow;
+        RmwWriteLow:  rmw_q <= RmwWriteHigh;
         RmwWriteHigh: rmw_q <= RmwIdle;
         default:      rmw_q <= RmwIdle;
       endcase
+      if (clear_q) begin
+        rmw_q <= RmwIdle;
+      end
     end
   end
 
   // Treat nodes not written in this pass as zero
   assign node_value = read_valid_q ? ram_rdata : '0;
-  assign node_sum   = {node_value[CalAccW-1], node_value} + {rmw_weight_q[CalAccW-1], rmw_weight_q};
 
-  always_comb begin
-    node_sum_sat = node_sum[CalAccW-1:0];
-    if (node_sum[CalAccW] != node_sum[CalAccW-1]) begin
-      node_sum_sat = node_sum[CalAccW] ? AccMin : AccMax;
-    end
-  end
-
+  // The sums take no RAM access, and in idle the update reads the nodes
   always_comb begin
     ram_req   = 1'b0;
     ram_we    = 1'b0;
@@ -609,6 +1127,9 @@ module imf_cal_acc
       RmwReadHigh: begin
         ram_req  = 1'b1;
         ram_addr = rmw_index_q + PdIdxW'(1);
+      end
+      RmwSumLow, RmwSumHigh: begin
+        ram_req = 1'b0;
       end
       RmwWriteLow: begin
         ram_req = 1'b1;
@@ -640,16 +1161,17 @@ module imf_cal_acc
 
   assign node_data_o = node_value;
 
-  assign busy_o = s0_valid_q | s1_valid_q | s2_valid_q | s3_valid_q | s4_valid_q | s5_valid_q
-      | s6_valid_q | s7_bin_q | (rmw_q != RmwIdle);
+  // Only samples that count for the pass keep it busy
+  assign busy_o = (|counted_q) | (rmw_q != RmwIdle);
 
-  `IMF_ASSERT(RmwFreeForSample, s7_bin_q |-> rmw_q == RmwIdle)
-  `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
-  `IMF_ASSERT(SampleSpacing, sample_i |-> !s0_valid_q)
+  `IMF_ASSERT(CountedIsValid, (counted_q & ~valid_q) == '0)
+  `IMF_ASSERT(SampleSpacing, sample_i |-> valid_q[SamplePeriod-2:0] == '0)
   `IMF_ASSERT(FirstHasNoError, sample_i && mon_i.accepted && mon_i.first |-> mon_i.slope_err == '0)
-  `IMF_ASSERT(RefSettledForSample, s0_valid_q |-> !s1_valid_q)
-  `IMF_ASSERT(RefIntervalAtMostFull, s1_valid_q && s1_in_ref_q |-> ref_count_d <= RefFull)
-  `IMF_ASSERT(RefHeldAfterWindow, s1_valid_q && !s1_first_q && !s1_before_q |=> $stable(ref_q))
+  `IMF_ASSERT(RefSettledForSample, valid_q[0] |-> valid_q[RefStage:1] == '0)
+  `IMF_ASSERT(RefIntervalAtMostFull, ref_count_q <= RefFull)
+  `IMF_ASSERT(RefHeldAfterWindow, valid_q[4] && !s4_first_q && !s4_before_q |=> $stable(ref_q))
+  `IMF_ASSERT(RmwFreeForSample, counted_q[BinStage] && s19_binned_q |-> rmw_q == RmwIdle)
+  `IMF_ASSERT(NodeReadWhileIdle, node_req_i |-> rmw_q == RmwIdle)
   `IMF_ASSERT(BinnedNodeInRange, rmw_q != RmwIdle |-> rmw_index_q != PdIdxW'(PdEntries - 1))
 
 endmodule
