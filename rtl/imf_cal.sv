@@ -28,14 +28,17 @@ module imf_cal
   localparam int unsigned SlopeSumW = 48;
   localparam int unsigned RootW = SqSumW / 2;
   localparam int unsigned PassW = 16;
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned BeatBytes = BeatNomW / ByteW;
+  localparam int unsigned CorrPpW = ByteW + MonLatFracW + 1;
+  localparam int unsigned CorrHalfW = HalfW + MonLatFracW + 1;
   localparam int unsigned CorrProdW = BeatNomW + MonLatFracW + 1;
   // The monitor hands each sample over exactly MonPipeLat clocks after it
   // arrives, so chirp events delayed by the same amount meet the samples of
   // their own clock.
   localparam int unsigned EventDelay = MonPipeLat;
   localparam logic [CalRmsW-1:0] RmsMax = '1;
-  localparam logic signed [CalMeanW-1:0] MeanMax = {1'b0, {(CalMeanW - 1) {1'b1}}};
-  localparam logic signed [CalMeanW-1:0] MeanMin = {1'b1, {(CalMeanW - 1) {1'b0}}};
 
   typedef enum logic [3:0] {
     StOff,
@@ -68,6 +71,10 @@ module imf_cal
   logic signed [CalScaleW-1:0] scale_q;
   logic [MonLatFracW-1:0] frac_q;
   logic signed [BeatNomW-1:0] beat_nom_q;
+  logic signed [ByteW:0] beat_byte[BeatBytes];
+  logic signed [CorrPpW-1:0] corr_pp_q[BeatBytes];
+  logic signed [CorrHalfW-1:0] corr_lo_q;
+  logic signed [CorrHalfW-1:0] corr_hi_q;
   logic signed [CorrProdW-1:0] corr_prod;
   logic signed [MonCorrW-1:0] corr_q;
   logic [CalMuW-1:0] mu_q;
@@ -110,16 +117,15 @@ module imf_cal
   logic [SlopeSumW-1:0] mean_quot;
   logic mean_rem_nonzero;
   logic mean_zero_q;
-  logic signed [SlopeSumW:0] mean_wide_q;
-  logic mean_high;
-  logic mean_low;
+  logic too_few_q;
+  logic signed [CalMeanW-1:0] mean_round_q;
   logic root_start;
   logic root_busy;
   logic root_done;
   logic [RootW-1:0] root;
   logic mean_negative_q;
   logic [SlopeSumW-1:0] slope_mag;
-  logic signed [SlopeSumW:0] mean_wide;
+  logic [CalMeanW-1:0] mean_round;
 
   // Update
   logic upd_start;
@@ -183,9 +189,6 @@ module imf_cal
     end
   end
 
-  // Latency correction, c = floor(fraction x beat_nom / 2^12)
-  assign corr_prod = $signed({1'b0, frac_q}) * beat_nom_q;
-
   // Register the datapath settings, which change only between passes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,15 +196,42 @@ module imf_cal
       scale_q    <= '0;
       frac_q     <= '0;
       beat_nom_q <= '0;
-      corr_q     <= '0;
       mu_q       <= '0;
     end else begin
       step_q     <= prof_i[profile].pd_step;
       scale_q    <= cal_cfg_i.scale;
       frac_q     <= mon_cfg_i.latency_frac;
       beat_nom_q <= cal_cfg_i.beat_nom;
-      corr_q     <= corr_prod[CorrProdW-1:MonCorrShift];
       mu_q       <= cal_cfg_i.mu_shift;
+    end
+  end
+
+  // Latency correction, c = floor(fraction x beat_nom / 2^12)
+  // The fraction multiplies each byte of beat_nom, the top one signed, and the products are
+  // summed per half and then whole in the next two clocks, so c follows a write in four.
+  assign corr_prod = CorrProdW'(corr_lo_q) + (CorrProdW'(corr_hi_q) <<< HalfW);
+
+  always_comb begin
+    for (int b = 0; b < BeatBytes; b++) begin
+      beat_byte[b] = {
+        b == BeatBytes - 1 && beat_nom_q[b*ByteW+ByteW-1], beat_nom_q[b*ByteW+:ByteW]
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_pp_q <= '{default: '0};
+      corr_lo_q <= '0;
+      corr_hi_q <= '0;
+      corr_q    <= '0;
+    end else begin
+      for (int b = 0; b < BeatBytes; b++) begin
+        corr_pp_q[b] <= beat_byte[b] * $signed({1'b0, frac_q});
+      end
+      corr_lo_q <= CorrHalfW'(corr_pp_q[0]) + (CorrHalfW'(corr_pp_q[1]) <<< ByteW);
+      corr_hi_q <= CorrHalfW'(corr_pp_q[2]) + (CorrHalfW'(corr_pp_q[3]) <<< ByteW);
+      corr_q    <= corr_prod[CorrProdW-1:MonCorrShift];
     end
   end
 
@@ -292,7 +322,7 @@ module imf_cal
 
   // Divide both sums at once, then take the root of the mean square
   assign slope_mag = slope_sum[SlopeSumW-1] ? -slope_sum : slope_sum;
-  assign square_start = div_start && (count != '0);
+  assign square_start = div_start;
   assign mean_start = div_start && (slope_count != '0);
 
   imf_cal_div #(
@@ -337,23 +367,19 @@ module imf_cal
       .root_o (root)
   );
 
-  // Round the mean toward minus infinity, one clock before it saturates
-  assign mean_wide = mean_negative_q ? -$signed(
-      {1'b0, mean_quot}
-  ) - (SlopeSumW + 1)'(mean_rem_nonzero) : $signed(
-      {1'b0, mean_quot}
-  );
+  // Round the mean toward minus infinity, -q - r as ~q + 1 - r
+  // A slope error stays within 2^25 and a pass holds fewer than 2^22 samples, so neither
+  // the slope sum nor the mean leaves its width, and the mean's lower 32 bits are its value.
+  assign mean_round = mean_negative_q ? ~mean_quot[CalMeanW-1:0] + CalMeanW'(!mean_rem_nonzero) :
+      mean_quot[CalMeanW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mean_wide_q <= '0;
+      mean_round_q <= '0;
     end else begin
-      mean_wide_q <= mean_wide;
+      mean_round_q <= mean_round;
     end
   end
-
-  assign mean_high = !mean_wide_q[SlopeSumW] && (|mean_wide_q[SlopeSumW-1:CalMeanW-1]);
-  assign mean_low  = mean_wide_q[SlopeSumW] && !(&mean_wide_q[SlopeSumW-1:CalMeanW-1]);
 
   imf_cal_upd u_upd (
       .clk_i       (clk_i),
@@ -425,7 +451,7 @@ module imf_cal
       end
       StDrain: begin
         if (!acc_busy) begin
-          if (count < CntW'(cal_cfg_i.min_samples)) begin
+          if (too_few_q) begin
             publish        = 1'b1;
             publish_result = CalResDiscarded;
             state_d        = StCollect;
@@ -438,13 +464,8 @@ module imf_cal
       end
       StDivide: begin
         if (!square_busy && !mean_busy) begin
-          if (count == '0) begin
-            pass_rms_d = '0;
-            state_d    = StDecide;
-          end else begin
-            root_start = 1'b1;
-            state_d    = StRoot;
-          end
+          root_start = 1'b1;
+          state_d    = StRoot;
         end
       end
       StRoot: begin
@@ -454,15 +475,7 @@ module imf_cal
         end
       end
       StDecide: begin
-        if (mean_zero_q) begin
-          pass_mean_d = '0;
-        end else if (mean_high) begin
-          pass_mean_d = MeanMax;
-        end else if (mean_low) begin
-          pass_mean_d = MeanMin;
-        end else begin
-          pass_mean_d = mean_wide_q[CalMeanW-1:0];
-        end
+        pass_mean_d = mean_zero_q ? '0 : mean_round_q;
         pass_conv_d = pass_rms_q < cal_cfg_i.conv_thr;
         if (prev_valid_q && ({1'b0, pass_rms_q} > {prev_rms_q, 1'b0})) begin
           publish        = 1'b1;
@@ -560,6 +573,7 @@ module imf_cal
       mean_q          <= '0;
       mean_negative_q <= 1'b0;
       mean_zero_q     <= 1'b0;
+      too_few_q       <= 1'b0;
       result_q        <= CalResNone;
       passes_q        <= '0;
       swap_req_q      <= 1'b0;
@@ -580,6 +594,7 @@ module imf_cal
       div_flag_q   <= div_flag_d;
       conv_flag_q  <= conv_flag_d;
       pass_flag_q  <= pass_flag_d;
+      too_few_q    <= (count == '0) || (count < CntW'(cal_cfg_i.min_samples));
       if (div_start) begin
         mean_negative_q <= slope_sum[SlopeSumW-1];
         mean_zero_q     <= slope_count == '0;
@@ -623,13 +638,14 @@ module imf_cal
   assign flag_conv_o = conv_flag_q;
   assign flag_pass_o = pass_flag_q;
 
-  // Keep the fields other units use and the bits c drops
+  // Keep the fields other units use and the bits that c and the mean drop
   logic unused_cfg;
   assign unused_cfg = ^{corr_prod[MonCorrShift-1:0], mon_cfg_i.min_mag, mon_cfg_i.max_gap, root_busy, pd_i.sel,
-                        square_done, square_rem_nonzero, mean_done,
+                        square_done, square_rem_nonzero, mean_done, mean_quot[SlopeSumW-1:CalMeanW],
                         rec_i.frame_start, rec_i.frame_end, rec_i.k, rec_i.adc, rec_i.chirp};
 
   `IMF_ASSERT(DividersIdleAtStart, div_start |-> !square_busy && !mean_busy)
+  `IMF_ASSERT(DivideWithSamples, div_start |-> count != '0)
   `IMF_ASSERT(RootAfterDivide, root_start |-> !square_busy && !mean_busy)
   `IMF_ASSERT(NoBinDuringUpdate, upd_busy |-> !acc_busy || !counted_q)
   `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)

@@ -32,6 +32,7 @@ module imf_cal_upd
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned OutW = $clog2(Depth + 1);
   localparam int unsigned RoundW = CalAccW + 1;
+  localparam int unsigned BitIdxW = $clog2(CalAccW);
   localparam int unsigned DiffW = RoundW + 1;
   localparam int unsigned Taps = 5;
   localparam int unsigned WinIdxW = PdIdxW + 1;
@@ -62,7 +63,8 @@ module imf_cal_upd
   logic u2_valid_q;
   logic [PdIdxW-1:0] u2_index_q;
   logic signed [PdW-1:0] u2_table_q;
-  logic signed [RoundW-1:0] u2_round_q;
+  logic signed [CalAccW-1:0] u2_shift_q;
+  logic u2_half_q;
   logic u3_valid_q;
   logic [PdIdxW-1:0] u3_index_q;
   logic signed [PdW-1:0] u3_table_q;
@@ -174,6 +176,8 @@ module imf_cal_upd
   assign node_index_o = grant_index_q;
 
   // Round G by 2^mu, then subtract and saturate
+  // floor((G + 2^(mu-1)) / 2^mu) is floor(G / 2^mu) plus bit mu-1 of G, so the rounding
+  // half needs no add of its own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       u1_valid_q <= 1'b0;
@@ -183,7 +187,8 @@ module imf_cal_upd
       u2_valid_q <= 1'b0;
       u2_index_q <= '0;
       u2_table_q <= '0;
-      u2_round_q <= '0;
+      u2_shift_q <= '0;
+      u2_half_q  <= 1'b0;
       u3_valid_q <= 1'b0;
       u3_index_q <= '0;
       u3_table_q <= '0;
@@ -196,15 +201,12 @@ module imf_cal_upd
       u2_valid_q <= u1_valid_q && !abort_i;
       u2_index_q <= u1_index_q;
       u2_table_q <= u1_table_q;
-      if (mu_i == '0) begin
-        u2_round_q <= RoundW'(u1_node_q);
-      end else begin
-        u2_round_q <= RoundW'(u1_node_q) + (RoundW'(1) << (mu_i - CalMuW'(1)));
-      end
+      u2_shift_q <= u1_node_q >>> mu_i;
+      u2_half_q  <= (mu_i != '0) && u1_node_q[BitIdxW'(mu_i-CalMuW'(1))];
       u3_valid_q <= u2_valid_q && !abort_i;
       u3_index_q <= u2_index_q;
       u3_table_q <= u2_table_q;
-      u3_step_q  <= u2_round_q >>> mu_i;
+      u3_step_q  <= RoundW'(u2_shift_q) + RoundW'(u2_half_q);
     end
   end
 
