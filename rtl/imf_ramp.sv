@@ -20,6 +20,7 @@ module imf_ramp
   localparam int unsigned SumW = FcwW + 2;
   localparam int unsigned DiffLoW = 20;
   localparam int unsigned DiffHiW = SumW - DiffLoW;
+  localparam int unsigned WordHiW = FcwW - DiffLoW;
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -34,24 +35,45 @@ module imf_ramp
   imf_fcw_t                   next_start_q;
   logic        [RetStepW-1:0] ret_step_q;
 
+  // Upper halves of the operands
+  logic        [ WordHiW-1:0] word_hi;
+  logic        [ DiffHiW-1:0] slope_hi;
+  logic        [ WordHiW-1:0] step_hi;
+
   // Slot 0 results
-  sum_t                       s1_sum_q;
+  logic        [   DiffLoW:0] s1_sum_lo_q;
+  logic        [ DiffHiW-1:0] s1_sum_hi_q;
+  logic        [ DiffHiW-1:0] s1_sum_hic_q;
   logic        [   DiffLoW:0] s1_diff_lo_q;
   logic        [ DiffHiW-1:0] s1_diff_hi_q;
   logic        [ DiffHiW-1:0] s1_diff_hib_q;
-  imf_fcw_t                   s1_word_q;
+  logic        [   DiffLoW:0] s1_up_lo_q;
+  logic        [ WordHiW-1:0] s1_up_hi_q;
+  logic        [ WordHiW-1:0] s1_up_hic_q;
+  logic        [   DiffLoW:0] s1_down_lo_q;
+  logic        [ WordHiW-1:0] s1_down_hi_q;
+  logic        [ WordHiW-1:0] s1_down_hib_q;
 
   // Slot 1 results
+  sum_t                       s1_sum;
+  imf_fcw_t                   s1_up;
+  imf_fcw_t                   s1_down;
   sum_t                       s1_diff;
-  sum_t                       tail;
+  sum_t                       step_term;
+  logic        [   DiffLoW:0] tail_lo;
+  logic        [ DiffHiW-1:0] tail_hi;
+  logic        [ DiffHiW-1:0] tail_hic;
   imf_fcw_t                   s2_ramp_q;
   logic                       s2_sat_q;
-  logic                       s2_done_q;
+  logic                       s2_tail_carry_q;
+  logic                       s2_tail_neg_q;
+  logic                       s2_tail_negc_q;
   logic                       s2_rise_q;
   imf_fcw_t                   s2_up_q;
   imf_fcw_t                   s2_down_q;
 
   // Slot 2 result
+  logic                       ret_done;
   imf_fcw_t                   fcw_d;
   imf_fcw_t                   fcw_q;
   logic                       ramp_add;
@@ -96,63 +118,99 @@ module imf_ramp
     end
   end
 
-  // Add the slope, measure the return distance
+  // Upper halves of the operands
+  assign word_hi  = fcw_q[FcwW-1:DiffLoW];
+  assign slope_hi = DiffHiW'($signed(slope_q[SlopeW-1:DiffLoW]));
+  assign step_hi  = WordHiW'(ret_step_q[RetStepW-1:DiffLoW]);
+
+  // Add the slope, measure the return distance and step toward the target
   // The stages recompute every clock. Their inputs change only at PFD edges,
   // so each stage holds the value of this PFD cycle when the next one takes it.
-  // The distance is too long for one clock as a single subtract. Its lower
-  // half keeps the borrow and its upper half comes with and without it, so
-  // the next clock only selects.
+  // The sums are too long for one clock as single adds. Their lower halves
+  // keep the carry or borrow and their upper halves come with and without it,
+  // so the next clock only selects.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_sum_q      <= '0;
+      s1_sum_lo_q   <= '0;
+      s1_sum_hi_q   <= '0;
+      s1_sum_hic_q  <= '0;
       s1_diff_lo_q  <= '0;
       s1_diff_hi_q  <= '0;
       s1_diff_hib_q <= '0;
-      s1_word_q     <= '0;
+      s1_up_lo_q    <= '0;
+      s1_up_hi_q    <= '0;
+      s1_up_hic_q   <= '0;
+      s1_down_lo_q  <= '0;
+      s1_down_hi_q  <= '0;
+      s1_down_hib_q <= '0;
     end else begin
-      s1_sum_q      <= sum_t'({2'b00, fcw_q}) + sum_t'(slope_q);
+      s1_sum_lo_q   <= {1'b0, fcw_q[DiffLoW-1:0]} + {1'b0, slope_q[DiffLoW-1:0]};
+      s1_sum_hi_q   <= DiffHiW'(word_hi) + slope_hi;
+      s1_sum_hic_q  <= DiffHiW'(word_hi) + slope_hi + DiffHiW'(1);
       s1_diff_lo_q  <= {1'b0, next_start_q[DiffLoW-1:0]} - {1'b0, fcw_q[DiffLoW-1:0]};
-      s1_diff_hi_q  <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) - DiffHiW'(fcw_q[FcwW-1:DiffLoW]);
-      s1_diff_hib_q <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) + ~DiffHiW'(fcw_q[FcwW-1:DiffLoW]);
-      s1_word_q     <= fcw_q;
+      s1_diff_hi_q  <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) - DiffHiW'(word_hi);
+      s1_diff_hib_q <= DiffHiW'(next_start_q[FcwW-1:DiffLoW]) + ~DiffHiW'(word_hi);
+      s1_up_lo_q    <= {1'b0, fcw_q[DiffLoW-1:0]} + {1'b0, ret_step_q[DiffLoW-1:0]};
+      s1_up_hi_q    <= word_hi + step_hi;
+      s1_up_hic_q   <= word_hi + step_hi + WordHiW'(1);
+      s1_down_lo_q  <= {1'b0, fcw_q[DiffLoW-1:0]} - {1'b0, ret_step_q[DiffLoW-1:0]};
+      s1_down_hi_q  <= word_hi - step_hi;
+      s1_down_hib_q <= word_hi + ~step_hi;
     end
   end
 
-  // Join the halves of the distance
+  // Join the halves of the sums and of the distance
+  assign s1_sum = {s1_sum_lo_q[DiffLoW] ? s1_sum_hic_q : s1_sum_hi_q, s1_sum_lo_q[DiffLoW-1:0]};
+  assign s1_up = {s1_up_lo_q[DiffLoW] ? s1_up_hic_q : s1_up_hi_q, s1_up_lo_q[DiffLoW-1:0]};
+  assign s1_down = {
+    s1_down_lo_q[DiffLoW] ? s1_down_hib_q : s1_down_hi_q, s1_down_lo_q[DiffLoW-1:0]
+  };
   assign s1_diff = {
     s1_diff_lo_q[DiffLoW] ? s1_diff_hib_q : s1_diff_hi_q, s1_diff_lo_q[DiffLoW-1:0]
   };
 
   // Compare the distance with the return step
-  // Adding the inverted step tests distance <= step as distance - step - 1 < 0.
-  assign tail = s1_diff + (s1_diff[SumW-1] ? sum_t'(ret_step_q) : ~sum_t'(ret_step_q));
+  // Adding the inverted step tests distance <= step as distance - step - 1 < 0. Only the sign
+  // of that sum counts, so its lower half keeps the carry, the sign of its upper half comes
+  // with and without it, and slot 2 selects.
+  assign step_term = s1_diff[SumW-1] ? sum_t'(ret_step_q) : ~sum_t'(ret_step_q);
+  assign tail_lo = {1'b0, s1_diff[DiffLoW-1:0]} + {1'b0, step_term[DiffLoW-1:0]};
+  assign tail_hi = s1_diff[SumW-1:DiffLoW] + step_term[SumW-1:DiffLoW];
+  assign tail_hic = s1_diff[SumW-1:DiffLoW] + step_term[SumW-1:DiffLoW] + DiffHiW'(1);
 
   // Saturate the ramp sum and step toward the target
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_ramp_q <= '0;
-      s2_sat_q  <= 1'b0;
-      s2_done_q <= 1'b0;
-      s2_rise_q <= 1'b0;
-      s2_up_q   <= '0;
-      s2_down_q <= '0;
+      s2_ramp_q       <= '0;
+      s2_sat_q        <= 1'b0;
+      s2_tail_carry_q <= 1'b0;
+      s2_tail_neg_q   <= 1'b0;
+      s2_tail_negc_q  <= 1'b0;
+      s2_rise_q       <= 1'b0;
+      s2_up_q         <= '0;
+      s2_down_q       <= '0;
     end else begin
-      if (s1_sum_q[SumW-1]) begin
+      if (s1_sum[SumW-1]) begin
         s2_ramp_q <= '0;
         s2_sat_q  <= 1'b1;
-      end else if (s1_sum_q[SumW-2]) begin
+      end else if (s1_sum[SumW-2]) begin
         s2_ramp_q <= FcwMax;
         s2_sat_q  <= 1'b1;
       end else begin
-        s2_ramp_q <= s1_sum_q[FcwW-1:0];
+        s2_ramp_q <= s1_sum[FcwW-1:0];
         s2_sat_q  <= 1'b0;
       end
-      s2_done_q <= s1_diff[SumW-1] ? !tail[SumW-1] : tail[SumW-1];
-      s2_rise_q <= !s1_diff[SumW-1];
-      s2_up_q   <= s1_word_q + FcwW'(ret_step_q);
-      s2_down_q <= s1_word_q - FcwW'(ret_step_q);
+      s2_tail_carry_q <= tail_lo[DiffLoW];
+      s2_tail_neg_q   <= tail_hi[DiffHiW-1];
+      s2_tail_negc_q  <= tail_hic[DiffHiW-1];
+      s2_rise_q       <= !s1_diff[SumW-1];
+      s2_up_q         <= s1_up;
+      s2_down_q       <= s1_down;
     end
   end
+
+  // The return reaches the target when the distance is at most the step
+  assign ret_done = s2_rise_q == (s2_tail_carry_q ? s2_tail_negc_q : s2_tail_neg_q);
 
   // Select the word of this lead cycle
   always_comb begin
@@ -174,7 +232,7 @@ module imf_ramp
         if (rec_q.phase == PhaseRamp) begin
           fcw_d    = s2_ramp_q;
           ramp_add = 1'b1;
-        end else if (s2_done_q) begin
+        end else if (ret_done) begin
           fcw_d = ctx_i.next_start;
         end else if (s2_rise_q) begin
           fcw_d = s2_up_q;
