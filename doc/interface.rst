@@ -410,7 +410,8 @@ R is P at the last accepted sample before the window, and with none, R is
 zero. Averaging over the interval keeps the noise of a single sample out of
 the reference, which a pass would otherwise learn as a frequency offset, and
 the interval ends at the window, so a short idle does not move it into the
-settling after the return.
+settling after the return. `Idle and return for a valid reference`_ gives the
+shortest idle for a given return.
 
 The delay from the RF to the monitor is in general not a whole number of PFD
 cycles. A sample then measures the RF d = ``MON_LATENCY.fraction`` / 16 of a
@@ -455,9 +456,10 @@ A pass is K chirps of the calibrated profile that started after the later of
 the enable, the last swap of that profile, and the previous pass's end. When
 the K-th chirp's ramp has ended and its samples have been binned:
 
-#. If the count is below ``CAL_MIN_SAMPLES``, the pass is discarded. The
-   table, the previous rms and the previous-valid bit are not changed. The
-   result is *discarded*.
+#. If the count is zero or below ``CAL_MIN_SAMPLES``, the pass is discarded.
+   A pass without an accepted ``adc`` sample has no rms, so it is discarded
+   whatever ``CAL_MIN_SAMPLES`` holds. The table, the previous rms and the
+   previous-valid bit are not changed. The result is *discarded*.
 #. Otherwise rms = floor(sqrt(floor(square sum / count))) and the mean slope
    error is floor(slope sum / slope count), with 8 fraction bits, reported in ``CAL_RMS`` and
    ``CAL_MEAN``. If rms < ``CAL_CONV_THR``, the converged flag is set.
@@ -492,6 +494,66 @@ in progress without a result or swap. An update takes at most 900 clocks, plus o
 to a bank RAM during it. The
 learned slope is only as accurate as ``CAL_BEAT_NOM``, and ``CAL_MEAN``
 reports the residual so that software can trim it.
+
+Idle and return for a valid reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+R stands for the frequency that the loop holds in idle, so the loop must have
+settled from the previous chirp's return before the reference interval
+begins. RF cycle k_m of the idle lies idle + k_m PFD cycles after the
+return's last cycle, and the interval begins at k_m = -advance - 128, so
+firmware chooses
+
+  idle >= advance + 128 + T_s
+
+where T_s is the number of PFD cycles after the return within which the RF
+error of the loop falls below 20 kHz and stays there. The error then decays
+through the interval, so its mean over the interval, which R takes and a pass
+learns as a constant offset, stays below 9 kHz, under a tenth of the recipe's
+100 kHz rms target.
+
+T_s depends on the loop and on the return's RF step per PFD cycle,
+s = 4 x 160 MHz x ``ret_step`` / 2^32, for a return that reaches its target.
+For the loop of the reference design, 1 MHz at the band centre and 1.33 MHz
+at 19.0 GHz, third order with both filter poles at twice the loop frequency,
+the error after a return rings at about 1.2 MHz with an envelope that falls by
+a factor e every 67 PFD cycles (0.42 us), from a first peak of about 10 x s,
+at most the return's span. So T_s is about 50 + 67 x ln(10 x s / 20 kHz). The
+worst case over the band, from stepping the bench's plant equations
+(``dv/plant/imf_pll_model.sv``) with the ideal fractional modulus, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - s, RF per PFD cycle
+     - T_s, PFD cycles
+   * - up to 1 MHz
+     - 460
+   * - up to 4 MHz
+     - 540
+   * - up to 8 MHz
+     - 600
+   * - up to 16 MHz
+     - 660
+   * - up to 32 MHz
+     - 720
+   * - up to 64 MHz
+     - 780
+   * - any, up to 5 GHz in 8 cycles
+     - 820
+
+The recipe's return of 2.4 GHz in 160 cycles from 76.0 GHz, s = 15.1 MHz, has
+T_s = 646 by the same model, against 660 for the worst case of its range, so
+with an advance of 24 its idle must be at least 798 cycles, or 812 by the
+table. The recipe's 800 meets the first bound with 2 cycles to spare, and the
+bench measures its idle error over the interval at up to 3 kHz (``make test``,
+``cal_linearity``). A longer return lowers s and T_s, a shorter one raises
+them, so idle and return trade against each other: for the recipe's span, idle
+plus return comes to 907 to 993 cycles for any return of 16 to 200 cycles. The
+short chirp of 200 idle and 32 return cycles over 192 MHz (s = 6.2 MHz) needs
+an idle of 748, and with 200 its reference lies in the ringing. A loop of
+another bandwidth or damping needs its own T_s, since the envelope's time
+constant scales with the inverse of the loop frequency.
 
 Configuration and commit
 ------------------------

@@ -37,11 +37,15 @@ Targets and checks
        The same checks on a routed netlist, and simulation with cell
        delays, have not been run.
    * - Calibration on short idles
-     - The calibration reference is taken in idle, after the loop has
-       settled from the return. With a very short idle and return (idle 200,
-       return 32 PFD cycles in ``cal_freeze``) the loop still rings through
-       the reference interval, and the reported rms stays in the MHz range.
-       The recipe's idle of 800 cycles settles with a wide margin.
+     - The calibration reference is valid only with an idle of at least
+       advance + 128 + T_s PFD cycles, T_s the settling time of the loop after
+       the return, which interface.rst gives as a rule for firmware under
+       "Idle and return for a valid reference". The short chirp of
+       ``cal_freeze`` (idle 200, return 32 cycles) would need 748, so the loop
+       still rings through the reference interval and the reported rms stays
+       in the MHz range. The recipe's idle of 800 cycles meets the rule for
+       its own return with 2 cycles to spare, and misses the table's worst
+       case for its range of return steps by 12.
    * - Calibration with a K of 1
      - With one chirp per pass every update learns the noise of one chirp, so
        the error wanders from chirp to chirp by about 10 kHz. The recipe's K

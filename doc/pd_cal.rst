@@ -111,8 +111,13 @@ and a ``bus_touch`` pulse per profile for each accepted bus write or swap.
 Calibration pipeline
 --------------------
 
-``imf_cal_acc`` takes one accepted monitor sample per clock at most and has
-eight register stages.
+``imf_cal_acc`` takes one accepted monitor sample every 12 clocks at most, as
+the monitor hands them over, and has twenty register stages. Every multiply is
+split into products of digits of at most 10 bits, which later stages sum, and
+every add wider than about 26 bits takes two stages (the slope sum three), the
+lower part keeping its carry for the next. The synthesis tool trades spare
+time for area until its layout estimate just meets the clock, so only such
+short carry chains keep their slack before buffering.
 
 .. list-table::
    :header-rows: 1
@@ -120,51 +125,77 @@ eight register stages.
    * - Stage
      - Work
    * - 0
-     - capture, k_m = k - ``MON_LATENCY.cycles``, e_s - c for k_m >= 0
+     - capture, k_m = k - ``MON_LATENCY.cycles``
    * - 1
-     - running error P and its offset P - R - c from the reference, partial
-       products of k_m x ``pd_step``
+     - lower half of P, c for k_m >= 0 and zero otherwise, products of the two
+       9-bit digits of k_m and the four bytes of ``pd_step``; count, slope
+       count and the slope addend
    * - 2
-     - partial products of (P - R - c) x ``CAL_SCALE``, position x summed,
-       interval sum and count, reference
+     - upper half of P, lower half of P - R - c, k_m x each byte of the step
    * - 3
-     - e = floor((P - R - c) x scale / 2^16), node i, fraction f = x[23:14]
-       and the range test
+     - P - R - c, zero before the window; lower half of the interval sum and
+       the count; k_m x each half of the step
    * - 4
-     - e saturated to 20 bits
+     - products of the four bytes of P - R - c and the two bytes of
+       ``CAL_SCALE``; upper half of the interval sum; lower half of x
    * - 5
-     - partial products of e x ``pd_step`` and of e^2
+     - (P - R - c) x scale per byte; reference R; x, node i, fraction
+       f = x[23:14] and the range test
    * - 6
-     - w = floor(e x step / 2^21), e^2 summed, 2^10 - f
-   * - 7
-     - partial products of w x (2^10 - f) and w x f, binned samples only
+     - (P - R - c) x scale per half
+   * - 7, 8
+     - e = floor((P - R - c) x scale / 2^16), lower half, then upper half
+   * - 9
+     - e saturated to 20 bits, and \|e\|
+   * - 10
+     - products of the two digits of \|e\| (e^2), and of the two 10-bit
+       digits of e and the bytes of the step
+   * - 11, 12
+     - e x step per byte, then per half; e^2 into the square sum, lower half
+       then upper half
+   * - 13, 14
+     - w = floor(e x step / 2^21), lower part, then upper part
+   * - 15
+     - products of the four bytes of w and f
+   * - 16
+     - w x f per half of w
+   * - 17, 18
+     - v = w x f, lower part, then floor(v / 2^10) and the lower half of the
+       other weight
+   * - 19
+     - the weights of G[i] and G[i+1]
    * - then
-     - square sum, counts and slope sum; node weights summed and cut to
-       floor(w x (2^10 - f) / 2^10) and floor(w x f / 2^10); four
-       accumulator RAM accesses: read G[i], read G[i+1], write G[i], write
-       G[i+1]
+     - six clocks of accumulator access for a binned sample: read G[i], read
+       G[i+1], add the lower halves, add the upper halves with saturation,
+       write G[i], write G[i+1]
 
-Each multiply stage holds products of at most 20 x 17 bits. Stage 7 splits
-the 32-bit w at bit 16 and multiplies each half by the 11-bit weight, so each
-of its four products is 16 x 11 bits. The registers that start the accumulator
-access add the halves, one 28-bit add, and drop the 10 fraction bits, which
-rounds down for either sign. The weight of G[i+1] replaces that of G[i] once
-G[i] has been read. A sample with f = 0 still writes G[i+1], with a weight of
-zero. A node whose valid bit is clear reads as zero, and the valid bits clear
-in one clock when a pass starts.
+The weight of G[i+1] is floor(v / 2^10) with v = w x f, and that of G[i] is
+floor(w x (2^10 - f) / 2^10) = w - ceil(v / 2^10), so one product serves both
+nodes. Stages 18 and 19 add ~floor(v / 2^10) to w, with a carry in of 1 when
+v mod 2^10 is zero. A sample with f = 0 still writes G[i+1], with a weight of
+zero. Each node sum is registered from the RAM before its add, and its lower
+half is added a clock before its upper half and the saturation. A node whose
+valid bit is clear reads as zero.
 
-Stage 1 forms P and P - R - c side by side, the second as one three-input
-add of P, e_s - c and -R. The capture stage forms e_s - c for a sample with
-k_m >= 0 and passes e_s unchanged otherwise, so c costs no add in stage 1.
-The first accepted sample of a chirp has P = R = 0 and e_s = 0, so its offset
-is the captured value itself, -c on the ramp and zero before it. A sample
-before the window carries e = 0, so it adds nothing to the square sum should
-its ``adc`` bit be set.
+P is kept in two 16-bit halves, and stage 2 forms P - R - c from the new P as
+P + ~R + ~c + 2, with c already zero for k_m < 0. At the first accepted sample
+of a chirp P is zero and R counts as zero, so its offset is -c on the ramp and
+zero before it. A sample before the window carries e = 0, so it adds nothing
+to the square sum should its ``adc`` bit be set.
+
+The sums take registered addends, which are zero in the clocks without a
+sample, so no enable reaches their adders. A clear drops every sample in the
+stages and the accumulator access, and the sums, the addends and the node
+valid bits clear in the clock after it. A sample therefore counts for the pass
+only if it was captured while the pass's chirps counted and no clear came
+while it was in flight. Only samples that count keep ``busy_o`` high, so the drain at the end of a
+pass does not wait for the next chirp's idle samples.
 
 ``imf_cal`` forms c = floor(``MON_LATENCY.fraction`` x ``CAL_BEAT_NOM`` /
-2^12) from registered copies of both fields and registers it, two clocks
-after a write. The 5 x 32 product is one multiply stage, and bits 36:12 of it
-are the 25-bit c.
+2^12) from registered copies of both fields: the products of the fraction and
+the four bytes of ``CAL_BEAT_NOM``, their sums per half, then the whole,
+so c follows a write in four clocks. Bits 36:12 of the 37-bit product are
+the 25-bit c.
 
 Reference
 ~~~~~~~~~
@@ -172,17 +203,18 @@ Reference
 Stage 1 registers whether k_m lies before the window and whether it lies in
 the interval -advance - 128 <= k_m < -advance. A sample inside the interval
 adds P to a 37-bit sum S and steps a 6-bit count, both cleared by the
-chirp's first accepted sample. Every sample with k_m < -advance loads R with its P, except the one
-that brings the count to 32, which loads R = S[36:5], floor(S / 32). The
-monitor takes one sample per 12 clocks at most, four PFD cycles, so the
-128 cycles of the interval hold 32 samples at most, and the 32nd is the last
-sample before the window. An assertion checks that the count never passes
-32. So R is the interval mean when all 32 samples were accepted, P of the
-last sample before the window otherwise, and zero for a chirp with no such
-sample, since its first accepted sample clears R. R settles one clock after
-P, and samples reach ``imf_cal_acc`` at least two clocks apart, so every
-sample meets the reference of all the samples before it. After the window
-opens R holds for the rest of the chirp.
+chirp's first accepted sample. Every sample with k_m < -advance loads R with
+its P, except the one that brings the count to 32, which loads
+R = S[36:5], floor(S / 32). The monitor takes one sample per 12 clocks at
+most, four PFD cycles, so the 128 cycles of the interval hold 32 samples at
+most, and the 32nd is the last sample before the window. An assertion checks
+that the count never passes 32. So R is the interval mean when all 32 samples
+were accepted, P of the last sample before the window otherwise, and zero for
+a chirp with no such sample, since its first accepted sample clears R. R is
+loaded five clocks after its sample's capture, and the next sample reads it
+in its stages 1 and 2, at least 13 clocks after, so every sample meets the
+reference of all the samples before it. After the window opens R holds for
+the rest of the chirp.
 
 The monitor hands every sample over exactly 27 clocks after the clock in
 which it arrived, with the output record of that clock. ``imf_cal`` delays
@@ -198,7 +230,9 @@ and after the previous pass ended. After the ramp of the K-th chirp has ended
 and the delayed end event has drained the pipeline, the engine runs these
 steps.
 
-#. Discard the pass if the count is below ``CAL_MIN_SAMPLES``.
+#. Discard the pass if the count is zero or below ``CAL_MIN_SAMPLES``. A
+   register compares the count with the minimum in every clock, which is
+   safe because the count no longer changes during the drain.
 #. Divide the slope sum by the slope count and the square sum by the count
    at the same time, in two restoring dividers (48 clocks), then take the
    square root digit by digit (24 clocks).
@@ -212,7 +246,9 @@ steps.
 #. Request the swap and wait for it to apply before the next pass counts
    chirps.
 
-The values U stream through a window of five 18-bit registers. Node i leaves
+The rounding takes floor(G / 2^mu) and adds bit mu - 1 of G, which equals
+floor((G + 2^(mu-1)) / 2^mu), so the rounding half needs no wide add. The
+values U stream through a window of five 18-bit registers. Node i leaves
 it once U[i + 2] has arrived. At the ends the window repeats U[1] and U[2] for
 nodes -1 and -2, and U[254] and U[253] for nodes 256 and 257, so the last two
 nodes leave on two shifts without input after U[255]. The rounding half, 4, is
@@ -222,10 +258,12 @@ write is about 12 clocks, which the 16 entries of the queue cover.
 
 With the table RAMs free the update takes 256 clocks plus about 13 clocks of
 pipeline and window. From the clock in which the ramp of the K-th chirp ends in
-the output record to the swap request, the engine then takes 374 clocks: 27 of
-event delay, 2 of drain, 49 of division, 25 of root, 1 of decision, 269 of
-update and 1 to register the request. In the recipe the next chirp of the lead
-timeline starts 456 clocks after that ramp end, so the swap applies at it.
+the output record to the swap request, the engine then takes 388 clocks: 27 of
+event delay, 16 of drain, 49 of division, 25 of root, 1 of decision, 269 of
+update and 1 to register the request. The drain is the rest of the last
+ramp sample's way through the twenty stages and the accumulator access. In
+the recipe the next chirp of the lead timeline starts 456 clocks after that
+ramp end, so the swap applies at it.
 When another profile's window holds the RAM of the shadow or active bank,
 predistortion takes two slots in three, so by count the update takes about
 790 clocks, inside the limit of 900. A bus access adds one clock.
@@ -298,13 +336,13 @@ Widths the specification leaves open
      - saturate
    * - slope sum
      - 48 bits signed
-     - wraps
+     - cannot overflow
    * - rms
      - root of 24 bits
      - saturates to 18 bits
    * - mean
-     - 48-bit quotient
-     - saturates to 32 bits
+     - 32 bits signed
+     - cannot overflow
 
 P counts 2^-26 turn of the beat, so with the 2.5 ns delay line of the recipe
 one MHz of RF error is about 168,000 LSB and 32 bits hold +/-12.8 GHz. P
@@ -313,6 +351,13 @@ lock keeps within several MHz, three orders of magnitude inside the range.
 R lies between the smallest and largest P before the window, so P - R
 needs no more bits than P.
 
+A slope error e_s is a 26-bit value, so its magnitude is at most 2^25. A pass
+holds at most 255 chirps of at most 65,535 ramp cycles with one sample every
+four cycles, fewer than 2^22 samples, so the slope sum stays within 2^47 and
+the mean within 2^25, and the engine takes the mean's lower 32 bits from the
+48-bit quotient without a clamp. For the same reason the 24-bit counts never
+saturate.
+
 A frozen pass reports the result *none*, because it changes no table. A pass
-with a slope count of zero reports a mean of zero, and a pass with a count of
-zero (possible only with ``CAL_MIN_SAMPLES`` at zero) reports an rms of zero.
+with a slope count of zero reports a mean of zero. A pass with a count of
+zero has no rms and is discarded, also with ``CAL_MIN_SAMPLES`` at zero.
