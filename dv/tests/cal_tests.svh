@@ -24,6 +24,7 @@ task automatic cal_test_dispatch(input string name, output bit found);
     "cal_beat_nom_mismatch": cal_test_beat_nom_mismatch();
     "cal_freeze_worse": cal_test_freeze_worse();
     "cal_latency_phase": cal_test_latency_phase();
+    "cal_no_samples": cal_test_no_samples();
     default: found = 1'b0;
   endcase
 endtask
@@ -1619,4 +1620,73 @@ task automatic cal_test_latency_phase();
     );
   cal_set_beat_phase(CalBeatPhase);
   cal_latency_force = -1;
+endtask
+
+// A pass with no accepted sample is discarded whatever CAL_MIN_SAMPLES holds (interface.rst,
+// Pass, step 1). With a minimum of zero and K 1, a frame of four chirps with the beat runs two
+// updated passes, on chirps 0 and 2, since each update's swap applies at the start of the
+// chirp after next. They set CAL_RMS and previous-valid. A second frame of four chirps without
+// the beat gives four passes in which no sample arrives: a discarded pass ends some 50 clocks
+// after its ramp, inside the 32-cycle return, and needs no swap, so every chirp is one pass.
+// Each is counted in CAL_PASSES with the pass-done flag and reads discarded, while CAL_RMS,
+// CAL_MEAN, previous-valid, the converged and diverged flags and the table stay as they were.
+task automatic cal_test_no_samples();
+  logic [31:0] status;
+  logic [31:0] rms_before;
+  logic [31:0] rms_after;
+  logic [31:0] mean_before;
+  logic [31:0] mean_after;
+  logic [31:0] pd_before;
+  logic [31:0] pd_after;
+  logic [31:0] flags;
+  int table_before[PdEntries];
+  int table_after[PdEntries];
+  int passes;
+  int before_passes;
+  set_watchdog(64'd1_000_000);
+  cal_program(1'b0, 4, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 1, 2);
+  apb_write(RegCalMinSamples, 32'd0);
+
+  // Two passes with samples, the second one's swap applying when the frame ends
+  cal_start_frame();
+  wait_frames_done(40_000);
+  beat_enable = 1'b0;
+  cal_measure_on = 1'b0;
+  wait_clk(2000);
+  cal_status_report("with samples", status, before_passes);
+  if (before_passes != 2 || status[5:4] != CalResUpdated || !status[1] || status[2])
+    tb_error("the frame with samples did not end in two updates, the case is not exercised");
+  apb_read(RegCalRms, rms_before);
+  apb_read(RegCalMean, mean_before);
+  apb_read(RegPdStatus, pd_before);
+  cal_read_active(0, table_before);
+  if (pd_before[8]) tb_error("the last update's swap still pending outside a frame");
+
+  // Four passes without a sample
+  clear_flags();
+  arm(1'b0);
+  sync_edge(0);
+  wait_frames_done(40_000);
+  wait_clk(2000);
+  cal_status_report("without samples", status, passes);
+  apb_read(RegCalRms, rms_after);
+  apb_read(RegCalMean, mean_after);
+  apb_read(RegPdStatus, pd_after);
+  apb_read(RegFlags, flags);
+  cal_read_active(0, table_after);
+  if (passes != before_passes + 4)
+    tb_error($sformatf("%0d passes counted without samples, expected 4", passes - before_passes));
+  if (status[5:4] != CalResDiscarded) tb_error("a pass without samples not discarded");
+  if (!status[1]) tb_error("previous-valid changed by a pass without samples");
+  if (status[2]) tb_error("engine stopped by a pass without samples");
+  if (rms_after != rms_before || mean_after != mean_before)
+    tb_error("CAL_RMS or CAL_MEAN changed by a pass without samples");
+  if (!flags[FlagCalPass]) tb_error("pass-done flag not set by a discarded pass");
+  if (flags[FlagCalConv]) tb_error("converged flag set by a pass without samples");
+  if (flags[FlagCalDiv]) tb_error("diverged flag set by a pass without samples");
+  if (pd_after[7:0] != pd_before[7:0] || pd_after[8]) tb_error("a pass without samples swapped");
+  if (cal_table_diffs(table_before, table_after) != 0)
+    tb_error("a pass without samples changed the active table");
 endtask
