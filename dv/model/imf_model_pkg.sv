@@ -3,11 +3,13 @@
 package imf_model_pkg;
 
   import imf_pkg::*;
+  import imf_mon_model_pkg::*;
 
   localparam longint FcwLimit = (longint'(1) << FcwW) - 1;
   localparam int unsigned RingSize = 64;
   localparam int CommitGap = 4;
   localparam int CommitSlack = 8;
+  localparam int CalOutsideApply = 4;
 
   // Expected values of one lead cycle
   typedef struct {
@@ -20,7 +22,31 @@ package imf_model_pkg;
     bit adc_valid;
     bit [PcodeW-1:0] tx_phase;
     bit in_frame;
+    imf_phase_e phase;
+    int unsigned profile;
+    longint k;
+    longint unsigned serial;
+    bit has_alt;
+    int unsigned alt_modulus;
+    int unsigned fork_id;
   } imf_expect_t;
+
+  // Modulator registers
+  typedef struct {
+    longint acc1;
+    longint acc2;
+    longint acc3;
+    int carry2_d1;
+    int carry3_d1;
+    int carry3_d2;
+  } imf_mash_state_t;
+
+  // Swap request of the calibration engine, made at a clock between early and late
+  typedef struct {
+    int unsigned profile;
+    longint early;
+    longint late;
+  } imf_cal_swap_t;
 
   // One chirp as the sequencer runs it
   class imf_chirp_txn;
@@ -151,12 +177,7 @@ package imf_model_pkg;
     longint ret_value;
 
     // Modulator
-    longint acc1;
-    longint acc2;
-    longint acc3;
-    int carry2_d1;
-    int carry3_d1;
-    int carry3_d2;
+    imf_mash_state_t mash;
     bit [LfsrW-1:0] lfsr;
     bit seed_load;
     bit [LfsrW-1:0] seed_value;
@@ -174,6 +195,26 @@ package imf_model_pkg;
     longint unsigned pd_unknown_reads;
     longint last_activity;
     string notes[$];
+
+    // Calibration chain: monitor, engine swap requests and the open fork between two swap
+    // boundaries
+    imf_mon_model mon;
+    longint now_clk;
+    longint unsigned chirp_serial;
+    imf_cal_swap_t cal_swaps[$];
+    imf_cal_swap_t cal_applied[$];
+    imf_cal_swap_t fork_req;
+    bit fork_open;
+    int unsigned fork_count;
+    int unsigned fork_profile;
+    longint fork_lead;
+    longint fork_clk;
+    bit fork_alt_bank;
+    imf_mash_state_t fork_mash;
+    bit fork_choice[int unsigned];
+    longint unsigned fork_primary;
+    longint unsigned fork_alternate;
+    longint unsigned fork_undecided;
 
     function new();
       reset();
@@ -246,12 +287,7 @@ package imf_model_pkg;
       fcw_prev = fcw_hold;
       ret_value = fcw_hold;
 
-      acc1 = 0;
-      acc2 = 0;
-      acc3 = 0;
-      carry2_d1 = 0;
-      carry3_d1 = 0;
-      carry3_d2 = 0;
+      mash = '{default: 0};
       lfsr = SeedReset;
       seed_load = 0;
       seed_value = '0;
@@ -267,6 +303,19 @@ package imf_model_pkg;
       clamp_events = 0;
       pd_unknown_reads = 0;
       last_activity = 0;
+
+      if (mon == null) mon = new();
+      mon.reset();
+      now_clk = 0;
+      chirp_serial = 0;
+      cal_swaps.delete();
+      cal_applied.delete();
+      fork_open = 0;
+      fork_count = 0;
+      fork_primary = 0;
+      fork_alternate = 0;
+      fork_undecided = 0;
+      fork_choice.delete();
     endfunction
 
     // Clamp to the FCW range and flag
@@ -418,8 +467,11 @@ package imf_model_pkg;
       imf_expect_t e;
       longint fcw;
       longint corr;
+      longint corr_alt;
       longint k;
+      int dither;
       e = '{default: 0};
+      e.phase = PhaseOff;
       last_lead = lead;
 
       // A commit waits CommitGap cycles after the end of the last lead frame
@@ -448,7 +500,9 @@ package imf_model_pkg;
         if (chirp == null) begin
           apply_swaps();
           chirp = build_chirp(chirp_number, lead);
+          cal_boundary(chirp.profile, lead);
           chirp.pd_bank = pd_sel[chirp.profile];
+          chirp_serial++;
           chirp_log.push_back(chirp);
           if (chirp_log.size() > 64) void'(chirp_log.pop_front());
           if (chirp.clamped) flags[FlagConfig] = 1;
@@ -480,11 +534,19 @@ package imf_model_pkg;
           fcw = ret_value;
         end
 
-        // Predistortion
+        // Predistortion, and with a fork open the other bank's stream too
         corr = fcw;
+        corr_alt = fcw;
         if (chirp.pd_en && k >= -longint'(frame.advance) &&
-            k < chirp.ramp_len - longint'(frame.advance))
-          corr = sat(fcw + (correction(chirp, k + frame.advance) << PdLsb));
+            k < chirp.ramp_len - longint'(frame.advance)) begin
+          corr = sat(fcw + (correction(chirp, chirp.pd_bank, k + frame.advance) << PdLsb));
+          if (fork_open && chirp.profile == fork_profile)
+            corr_alt = clamp_fcw(fcw + (correction(chirp, fork_alt_bank, k + frame.advance) << PdLsb));
+        end
+        e.phase = (k < 0) ? PhaseIdle : (k < chirp.ramp_len) ? PhaseRamp : PhaseReturn;
+        e.profile = chirp.profile;
+        e.k = k;
+        e.serial = chirp_serial;
 
         // Events
         e.in_frame = 1;
@@ -516,17 +578,131 @@ package imf_model_pkg;
       end else begin
         fcw  = fcw_hold;
         corr = fcw;
+        corr_alt = fcw;
       end
 
+      // Modulate both streams with one dither bit
+      dither = next_dither();
+      if (fork_open) begin
+        e.has_alt = 1;
+        e.fork_id = fork_count;
+        e.alt_modulus = mash_step(fork_mash, corr_alt, dither, 1'b0);
+      end
       e.fcw = fcw;
       e.corrected = corr;
       e.tx_phase = phase_hold;
-      e.modulus = modulate(corr);
+      e.modulus = mash_step(mash, corr, dither, 1'b1);
       ring[lead%RingSize] = e;
+
+      // Outside a frame an engine swap has applied once its latest request clock has passed
+      if (!lead_running) cal_swaps_outside();
+    endfunction
+
+    // Engine swap request for profile p, made at a clock from early to late
+    function void cal_request(int unsigned p, longint early, longint late);
+      imf_cal_swap_t req;
+      req.profile = p;
+      req.early = early;
+      req.late = late;
+      cal_swaps.push_back(req);
+    endfunction
+
+    // Engine swaps at a lead chirp boundary. A request made before this PFD edge applies here,
+    // one made at or after it waits. When the request window holds the edge and the chirp is of
+    // the requesting profile, both outcomes run on until the modulus tells them apart.
+    function void cal_boundary(int unsigned p_chirp, longint lead);
+      imf_cal_swap_t kept[$];
+      if (fork_open && p_chirp == fork_profile) begin
+        fork_undecided++;
+        $display("model: swap of profile %0d at lead %0d or at lead %0d not told apart by the modulus, the earlier taken",
+                 fork_profile, fork_lead, lead);
+        resolve_fork(1'b1);
+      end
+      foreach (cal_swaps[n]) begin
+        imf_cal_swap_t req;
+        req = cal_swaps[n];
+        if (req.late < now_clk) begin
+          pd_sel[req.profile] = !pd_sel[req.profile];
+          cal_applied.push_back('{profile: req.profile, early: now_clk, late: now_clk});
+        end else if (req.early < now_clk && req.profile == p_chirp && !fork_open) begin
+          fork_open = 1;
+          fork_count++;
+          fork_profile = req.profile;
+          fork_lead = lead;
+          fork_clk = now_clk;
+          fork_req = req;
+          fork_alt_bank = pd_sel[req.profile];
+          fork_mash = mash;
+          pd_sel[req.profile] = !pd_sel[req.profile];
+        end else begin
+          kept.push_back(req);
+        end
+      end
+      cal_swaps = kept;
+    endfunction
+
+    // Keep the stream that matched. The other outcome leaves the request pending.
+    function void resolve_fork(bit primary);
+      fork_choice[fork_count] = primary;
+      fork_open = 0;
+      if (primary) begin
+        fork_primary++;
+        cal_applied.push_back('{profile: fork_profile, early: fork_clk, late: fork_clk});
+        return;
+      end
+      fork_alternate++;
+      mash = fork_mash;
+      pd_sel[fork_profile] = fork_alt_bank;
+      if (chirp != null && chirp.profile == fork_profile && chirp.lead_start == fork_lead)
+        chirp.pd_bank = fork_alt_bank;
+      if (fork_req.early < fork_clk) fork_req.early = fork_clk;
+      cal_swaps.push_front(fork_req);
+    endfunction
+
+    // Expected modulus of a lead cycle once a fork has been decided, and the decision when the
+    // seen modulus matches exactly one stream
+    function bit fork_expect(longint lead, int unsigned seen, output int unsigned expected);
+      imf_expect_t e;
+      bit match_primary;
+      bit match_alternate;
+      e = ring[lead%RingSize];
+      expected = e.modulus;
+      if (!e.has_alt) return 1;
+      if (fork_choice.exists(e.fork_id)) begin
+        if (!fork_choice[e.fork_id]) expected = e.alt_modulus;
+        return 1;
+      end
+      match_primary = (seen == e.modulus);
+      match_alternate = (seen == e.alt_modulus);
+      if (match_primary && !match_alternate) resolve_fork(1'b1);
+      else if (match_alternate && !match_primary) begin
+        resolve_fork(1'b0);
+        expected = e.alt_modulus;
+      end
+      return match_primary || match_alternate;
+    endfunction
+
+    // Outside a frame a pending engine swap applies within 4 clocks of its request
+    function void cal_swaps_outside();
+      imf_cal_swap_t kept[$];
+      foreach (cal_swaps[n]) begin
+        if (cal_swaps[n].late + CalOutsideApply <= now_clk) begin
+          pd_sel[cal_swaps[n].profile] = !pd_sel[cal_swaps[n].profile];
+          cal_applied.push_back('{profile: cal_swaps[n].profile, early: now_clk, late: now_clk});
+        end else begin
+          kept.push_back(cal_swaps[n]);
+        end
+      end
+      cal_swaps = kept;
+    endfunction
+
+    // Hand-over point of the engine events: events at or after an open fork wait for it
+    function longint cal_hold_clk();
+      return fork_open ? fork_clk : now_clk + 1;
     endfunction
 
     // Interpolated table correction at window cycle w
-    function longint correction(imf_chirp_txn c, longint w);
+    function longint correction(imf_chirp_txn c, bit bank, longint w);
       bit [31:0] x;
       int unsigned i;
       int unsigned i1;
@@ -538,22 +714,42 @@ package imf_model_pkg;
       i  = x[31:24];
       f  = longint'(x[23:14]);
       i1 = (i == PdEntries - 1) ? i : i + 1;
-      if (!pd_known[c.pd_bank][c.profile][i] || !pd_known[c.pd_bank][c.profile][i1]) begin
+      if (!pd_known[bank][c.profile][i] || !pd_known[bank][c.profile][i1]) begin
         pd_unknown_reads++;
         if (pd_unknown_reads <= 4)
           notes.push_back(
               $sformatf(
-              "model: unwritten table entry bank %0d profile %0d index %0d", c.pd_bank, c.profile, i
+              "model: unwritten table entry bank %0d profile %0d index %0d", bank, c.profile, i
               ));
       end
-      t0 = longint'(pd_table[c.pd_bank][c.profile][i]);
-      t1 = longint'(pd_table[c.pd_bank][c.profile][i1]);
+      t0 = longint'(pd_table[bank][c.profile][i]);
+      t1 = longint'(pd_table[bank][c.profile][i1]);
       d  = t1 - t0;
       return t0 + ((d * f) >>> PdInterpW);
     endfunction
 
+    // Dither bit of this lead cycle, and the LFSR step
+    function int next_dither();
+      int dither;
+      if (seed_load) begin
+        lfsr = seed_value;
+        seed_load = 0;
+      end
+      dither = mash_ctrl[0] ? int'(lfsr[0]) : 0;
+      lfsr = {lfsr[21:0], lfsr[22] ^ lfsr[17]};
+      return dither;
+    endfunction
+
+    // FCW clamp without the range flag, for the stream of the other bank
+    function longint clamp_fcw(longint value);
+      if (value < 0) return 0;
+      if (value > FcwLimit) return FcwLimit;
+      return value;
+    endfunction
+
     // One MASH 1-1-1 step
-    function int unsigned modulate(longint corrected);
+    function int unsigned mash_step(inout imf_mash_state_t st, input longint corrected,
+                                    input int dither, input bit count_flags);
       longint u;
       longint n;
       longint frac;
@@ -561,39 +757,31 @@ package imf_model_pkg;
       int carry2;
       int carry3;
       int y;
-      int dither;
       longint m;
       longint sum;
       u = corrected >>> SubW;
       n = u >>> FracW;
       frac = u & ((longint'(1) << FracW) - 1);
 
-      if (seed_load) begin
-        lfsr = seed_value;
-        seed_load = 0;
-      end
-      dither = mash_ctrl[0] ? int'(lfsr[0]) : 0;
-      lfsr = {lfsr[21:0], lfsr[22] ^ lfsr[17]};
-
-      sum = acc1 + frac;
+      sum = st.acc1 + frac;
       carry1 = int'(sum >>> FracW);
-      acc1 = sum & ((longint'(1) << FracW) - 1);
-      sum = acc2 + acc1 + dither;
+      st.acc1 = sum & ((longint'(1) << FracW) - 1);
+      sum = st.acc2 + st.acc1 + dither;
       carry2 = int'(sum >>> FracW);
-      acc2 = sum & ((longint'(1) << FracW) - 1);
-      sum = acc3 + acc2;
+      st.acc2 = sum & ((longint'(1) << FracW) - 1);
+      sum = st.acc3 + st.acc2;
       carry3 = int'(sum >>> FracW);
-      acc3 = sum & ((longint'(1) << FracW) - 1);
+      st.acc3 = sum & ((longint'(1) << FracW) - 1);
 
-      y = carry1 + carry2 - carry2_d1 + carry3 - 2 * carry3_d1 + carry3_d2;
-      carry2_d1 = carry2;
-      carry3_d2 = carry3_d1;
-      carry3_d1 = carry3;
+      y = carry1 + carry2 - st.carry2_d1 + carry3 - 2 * st.carry3_d1 + st.carry3_d2;
+      st.carry2_d1 = carry2;
+      st.carry3_d2 = st.carry3_d1;
+      st.carry3_d1 = carry3;
 
       m = n + y;
       if (m < longint'(mod_limits[7:0])) m = longint'(mod_limits[7:0]);
       if (m > longint'(mod_limits[15:8])) m = longint'(mod_limits[15:8]);
-      if (m != n + y) begin
+      if (m != n + y && count_flags) begin
         flags[FlagModRange] = 1;
         clamp_events++;
       end

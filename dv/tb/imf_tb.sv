@@ -24,6 +24,7 @@ module imf_tb;
 
   import imf_pkg::*;
   import imf_model_pkg::*;
+  import imf_mon_model_pkg::*;
 
   localparam int unsigned ClkHalf = 3;
   localparam int unsigned ApbTimeout = 64;
@@ -195,15 +196,18 @@ module imf_tb;
     return low + (rnd() % (high - low + 1));
   endfunction
 
-  // Lead timeline, sync and transfer completion at each rising edge
+  // Lead timeline, sync, monitor samples and transfer completion at each rising edge
   always @(posedge clk) begin
+    longint arrival_cycle;
     clk_total++;
     if (clk_total > watchdog_limit) begin
       tb_error($sformatf("watchdog: test ran past %0d clocks", watchdog_limit));
       finish_test();
     end
     if (rst_n) begin
+      arrival_cycle = current_cycle;
       clk_count++;
+      model.now_clk = longint'(clk_count);
       if (pfd_stb) begin
         current_cycle = longint'(pfd_count);
         pfd_count++;
@@ -216,6 +220,7 @@ module imf_tb;
         pfd_edge_seen = 1'b1;
       end
       if (sync_pin && !sync_prev && current_cycle >= 0) model.sync_event(current_cycle);
+      cal_chain_clock(arrival_cycle);
       if (apb_fire) apb_complete();
       while (model.notes.size() > 0) tb_error(model.notes.pop_front());
     end
@@ -305,9 +310,9 @@ module imf_tb;
 
     if (cycle < LeadD - 1) check_reset_modulus(cycle);
     if (check_mod_en && cycle >= LeadD - 1) begin
-      expected_mod = model.lead_expect(cycle - (LeadD - 1)).modulus;
       mod_checks++;
-      if (div_mod !== ModW'(expected_mod)) begin
+      if (!model.fork_expect(cycle - (LeadD - 1), int'(div_mod), expected_mod) ||
+          div_mod !== ModW'(expected_mod)) begin
         mod_errors++;
         if (mod_errors <= ReportLimit)
           tb_error($sformatf(
@@ -389,6 +394,7 @@ module imf_tb;
 
   `include "imf_tb_apb.svh"
   `include "imf_tb_util.svh"
+  `include "imf_tb_cal.svh"
   `include "main_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
