@@ -4,12 +4,25 @@ package imf_model_pkg;
 
   import imf_pkg::*;
   import imf_mon_model_pkg::*;
+  import imf_cal_model_pkg::*;
 
   localparam longint FcwLimit = (longint'(1) << FcwW) - 1;
   localparam int unsigned RingSize = 64;
   localparam int CommitGap = 4;
   localparam int CommitSlack = 8;
   localparam int CalOutsideApply = 4;
+  localparam int MonFlagSlack = 4;
+
+  // Latest engine swap request after the ramp end of a pass, in clocks: the monitor and event
+  // delay (27), drain (2), division (49), root (25), decision (1), the update bound of the
+  // specification (900) and the request register (1). Each bus access to a bank RAM adds one.
+  localparam int CalRequestLatest = MonPipeLat + 2 + 49 + 25 + 1 + 900 + 1;
+
+  // A pass without an update ends after its ramp end at the count check (discarded) or at the
+  // decision (frozen or diverged), in clocks. A chirp of the profile that starts in the output
+  // timeline by then does not count for the next pass.
+  localparam int CalDiscardEnd = MonPipeLat + 2;
+  localparam int CalDecisionEnd = MonPipeLat + 2 + 49 + 25 + 1;
 
   // Expected values of one lead cycle
   typedef struct {
@@ -46,7 +59,30 @@ package imf_model_pkg;
     int unsigned profile;
     longint early;
     longint late;
+    longint access_base;
   } imf_cal_swap_t;
+
+  // Engine input, handed over in clock order
+  typedef enum int {
+    CalEvSettings,
+    CalEvCommit,
+    CalEvTouch,
+    CalEvSwap,
+    CalEvChirpStart,
+    CalEvSample,
+    CalEvRampEnd
+  } imf_cal_event_e;
+
+  typedef struct {
+    imf_cal_event_e kind;
+    longint clk;
+    longint unsigned order;
+    int unsigned profile;
+    longint unsigned serial;
+    longint ramp_end_clk;
+    imf_cal_model_cfg_t cfg;
+    imf_cal_sample_t sample;
+  } imf_cal_event_t;
 
   // One chirp as the sequencer runs it
   class imf_chirp_txn;
@@ -201,8 +237,16 @@ package imf_model_pkg;
     imf_mon_model mon;
     longint now_clk;
     longint unsigned chirp_serial;
+    imf_cal_model cal;
+    imf_cal_event_t cal_events[$];
+    longint unsigned cal_event_order;
+    longint cal_window_end;
+    longint cal_count_from;
+    longint unsigned pd_bus_accesses;
+    imf_phase_e out_phase_prev;
+    longint unsigned cal_passes_seen;
+    longint unsigned cal_updates_seen;
     imf_cal_swap_t cal_swaps[$];
-    imf_cal_swap_t cal_applied[$];
     imf_cal_swap_t fork_req;
     bit fork_open;
     int unsigned fork_count;
@@ -306,10 +350,19 @@ package imf_model_pkg;
 
       if (mon == null) mon = new();
       mon.reset();
+      if (cal == null) cal = new();
+      cal.reset();
+      cal_events.delete();
+      cal_event_order = 0;
+      cal_window_end = -1;
+      cal_count_from = -1;
+      pd_bus_accesses = 0;
+      out_phase_prev = PhaseOff;
+      cal_passes_seen = 0;
+      cal_updates_seen = 0;
       now_clk = 0;
       chirp_serial = 0;
       cal_swaps.delete();
-      cal_applied.delete();
       fork_open = 0;
       fork_count = 0;
       fork_primary = 0;
@@ -404,6 +457,8 @@ package imf_model_pkg;
 
     // Apply pending bank swaps
     function void apply_swaps();
+      for (int p = 0; p < NumProfiles; p++)
+        if (pd_pend[p]) cal_post(CalEvSwap, now_clk, p);
       pd_sel ^= pd_pend;
       pd_pend = '0;
     endfunction
@@ -420,6 +475,7 @@ package imf_model_pkg;
       table_active   = !table_active;
       commit_pending = 0;
       config_valid   = 1;
+      cal_post(CalEvCommit, now_clk);
       if (arm_after_commit) begin
         arm_after_commit = 0;
         set_arm();
@@ -604,7 +660,151 @@ package imf_model_pkg;
       req.profile = p;
       req.early = early;
       req.late = late;
+      req.access_base = longint'(pd_bus_accesses);
       cal_swaps.push_back(req);
+    endfunction
+
+    function longint request_late(imf_cal_swap_t req);
+      return req.late + longint'(pd_bus_accesses) - req.access_base;
+    endfunction
+
+    // Engine settings from the registers and the active configuration
+    function imf_cal_model_cfg_t cal_settings();
+      imf_cal_model_cfg_t c;
+      int unsigned p;
+      p = cal_ctrl[6:4];
+      c = '{default: 0};
+      c.en = cal_ctrl[0];
+      c.freeze = cal_ctrl[1];
+      c.profile = p;
+      c.mu = cal_ctrl[11:8];
+      c.chirps = cal_ctrl[23:16];
+      c.scale = int'($signed(cal_scale[15:0]));
+      c.beat_nom = int'($signed(cal_beat_nom));
+      c.conv_thr = cal_conv_thr[17:0];
+      c.min_samples = cal_min_samples[15:0];
+      c.advance = active_advance[5:0];
+      c.latency = mon_latency[7:0];
+      c.latency_frac = mon_latency[11:8];
+      c.pd_step = longint'(active_prof[p][7]);
+      return c;
+    endfunction
+
+    // Queue an engine event in clock order
+    function void cal_post(imf_cal_event_e kind, longint clk, int unsigned p = 0,
+                           longint unsigned serial = 0, longint ramp_end_clk = 0);
+      imf_cal_event_t ev;
+      int at;
+      ev = '{default: 0};
+      ev.kind = kind;
+      ev.clk = clk;
+      ev.order = cal_event_order++;
+      ev.profile = p;
+      ev.serial = serial;
+      ev.ramp_end_clk = ramp_end_clk;
+      ev.cfg = cal_settings();
+      at = cal_events.size();
+      while (at > 0 && cal_events[at-1].clk > clk) at--;
+      cal_events.insert(at, ev);
+    endfunction
+
+    // Monitor results become engine samples at their hand-over clock
+    function void cal_take_results();
+      while (mon.results.size() > 0) begin
+        imf_mon_result_t r;
+        imf_cal_event_t ev;
+        int at;
+        r = mon.results.pop_front();
+        ev = '{default: 0};
+        ev.kind = CalEvSample;
+        ev.clk = r.out_clk;
+        ev.order = cal_event_order++;
+        ev.profile = r.profile;
+        ev.serial = r.serial;
+        ev.sample.chirp = int'(r.serial);
+        ev.sample.k = int'(r.k);
+        ev.sample.adc = r.adc;
+        ev.sample.accepted = r.accepted;
+        ev.sample.first = r.first;
+        ev.sample.slope_err = r.slope_err;
+        at = cal_events.size();
+        while (at > 0 && cal_events[at-1].clk > ev.clk) at--;
+        cal_events.insert(at, ev);
+      end
+    endfunction
+
+    // Hand the due events to the engine and act on the passes that end
+    function void cal_deliver();
+      longint hold;
+      cal_take_results();
+      hold = cal_hold_clk();
+      while (cal_events.size() > 0 && cal_events[0].clk <= now_clk && cal_events[0].clk < hold)
+        cal_apply_event(cal_events.pop_front());
+    endfunction
+
+    function void cal_apply_event(imf_cal_event_t ev);
+      imf_cal_pass_t pass;
+      int active_words[PdEntries];
+      int unsigned p;
+      case (ev.kind)
+        CalEvSettings: cal.set_cfg(ev.cfg);
+        CalEvCommit: begin
+          cal.set_cfg(ev.cfg);
+          cal.commit();
+        end
+        CalEvTouch: cal.bus_touch();
+        CalEvSwap: if (ev.profile == cal.cfg.profile) cal.swap_applied();
+        CalEvChirpStart:
+        if (ev.profile == cal.cfg.profile && ev.ramp_end_clk > cal_count_from)
+          cal.chirp_start(int'(ev.serial));
+        CalEvSample: cal.sample(ev.sample);
+        CalEvRampEnd: begin
+          if (ev.profile != cal.cfg.profile) return;
+          p = ev.profile;
+          foreach (active_words[i]) active_words[i] = pd_table[pd_sel[p]][p][i];
+          if (!cal.chirp_end(int'(ev.serial), active_words, pass)) return;
+          cal_passes_seen++;
+          flags[FlagCalPass] = 1;
+          if (pass.converged) flags[FlagCalConv] = 1;
+          if (pass.diverged) flags[FlagCalDiv] = 1;
+          cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
+          if (pass.result == CalPassDiscarded) cal_count_from = ev.ramp_end_clk + CalDiscardEnd;
+          else if (!pass.swap || pass.diverged) cal_count_from = ev.ramp_end_clk + CalDecisionEnd;
+          if (pass.result == CalPassUpdated) begin
+            cal_updates_seen++;
+            foreach (pass.words[i]) begin
+              pd_table[!pd_sel[p]][p][i] = pass.words[i];
+              pd_known[!pd_sel[p]][p][i] = 1;
+            end
+          end
+          if (pass.swap) cal_request(p, ev.ramp_end_clk, ev.ramp_end_clk + CalRequestLatest);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Reported fields are not settled from a ramp end of the calibrated profile until the latest
+    // clock its pass result can show, nor while events wait for a fork
+    function bit cal_settled();
+      if (fork_open || now_clk <= cal_window_end) return 0;
+      foreach (cal_events[n])
+        if (cal_events[n].kind == CalEvRampEnd && cal_events[n].ramp_end_clk <= now_clk &&
+            cal_events[n].profile == cal.cfg.profile)
+          return 0;
+      return 1;
+    endfunction
+
+    // Bank selection of a profile is known when no swap of it is outstanding
+    function bit sel_settled(int unsigned p);
+      if (fork_open && fork_profile == p) return 0;
+      foreach (cal_swaps[n]) if (cal_swaps[n].profile == p) return 0;
+      return 1;
+    endfunction
+
+    // Engine state is not settled while a pass result or a swap may still be on its way
+    function bit cal_quiet();
+      return !fork_open && cal_swaps.size() == 0 && now_clk > cal_window_end &&
+          cal_events.size() == 0 && mon.pipe.size() == 0;
     endfunction
 
     // Engine swaps at a lead chirp boundary. A request made before this PFD edge applies here,
@@ -621,9 +821,9 @@ package imf_model_pkg;
       foreach (cal_swaps[n]) begin
         imf_cal_swap_t req;
         req = cal_swaps[n];
-        if (req.late < now_clk) begin
+        if (request_late(req) < now_clk) begin
           pd_sel[req.profile] = !pd_sel[req.profile];
-          cal_applied.push_back('{profile: req.profile, early: now_clk, late: now_clk});
+          cal_post(CalEvSwap, now_clk, req.profile);
         end else if (req.early < now_clk && req.profile == p_chirp && !fork_open) begin
           fork_open = 1;
           fork_count++;
@@ -647,7 +847,7 @@ package imf_model_pkg;
       fork_open = 0;
       if (primary) begin
         fork_primary++;
-        cal_applied.push_back('{profile: fork_profile, early: fork_clk, late: fork_clk});
+        cal_post(CalEvSwap, fork_clk, fork_profile);
         return;
       end
       fork_alternate++;
@@ -686,9 +886,9 @@ package imf_model_pkg;
     function void cal_swaps_outside();
       imf_cal_swap_t kept[$];
       foreach (cal_swaps[n]) begin
-        if (cal_swaps[n].late + CalOutsideApply <= now_clk) begin
+        if (request_late(cal_swaps[n]) + CalOutsideApply <= now_clk) begin
           pd_sel[cal_swaps[n].profile] = !pd_sel[cal_swaps[n].profile];
-          cal_applied.push_back('{profile: cal_swaps[n].profile, early: now_clk, late: now_clk});
+          cal_post(CalEvSwap, now_clk, cal_swaps[n].profile);
         end else begin
           kept.push_back(cal_swaps[n]);
         end
@@ -798,6 +998,11 @@ package imf_model_pkg;
       imf_expect_t e;
       if (cycle < LeadD) return;
       e = ring[(cycle-LeadD)%RingSize];
+      if (e.chirp_start)
+        cal_post(CalEvChirpStart, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
+      if (e.phase == PhaseReturn && out_phase_prev == PhaseRamp)
+        cal_post(CalEvRampEnd, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
+      out_phase_prev = e.phase;
       if (e.chirp_start) begin
         chirp_starts++;
         if (e.frame_start) begin
@@ -854,7 +1059,7 @@ package imf_model_pkg;
             err = write;
             rdata = {
               25'd0,
-              1'b0,
+              cal.status.busy,
               config_valid,
               commit_pending,
               out_busy(cycle),
@@ -864,13 +1069,15 @@ package imf_model_pkg;
             };
             rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
             if (clk_near_commit()) rmask = rmask & ~32'h30;
-            if (cal_touched) rmask[6] = 0;
+            if (!cal_settled()) rmask[6] = 0;
           end
           RegFlags: begin
             if (write) flags = flags & ~(wdata[7:0] & bytes[7:0]);
             rdata = {24'd0, flags};
             rmask = quiet ? 32'h0000_00FF : 32'hFFFF_FF00;
-            if (cal_touched) rmask[7:4] = 0;
+            if (!cal_settled()) rmask[7] = 0;
+            if (!cal_settled()) rmask[5:4] = 0;
+            if (mon.flag_near(now_clk, MonFlagSlack)) rmask[6] = 0;
           end
           RegIrqEn: begin
             if (write) irq_en = merge(irq_en, wdata, bytes, 32'hFF);
@@ -954,9 +1161,26 @@ package imf_model_pkg;
             if (write) cal_min_samples = merge(cal_min_samples, wdata, bytes, 32'hFFFF);
             rdata = cal_min_samples;
           end
-          RegCalStatus, RegCalRms, RegCalMean, RegCalPasses: begin
+          RegCalStatus: begin
             err = write;
-            if (cal_touched) rmask = '0;
+            rdata = {26'd0, cal.status.result[1:0], 1'b0, cal.status.stopped,
+                     cal.status.prev_valid, cal.status.busy};
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalRms: begin
+            err = write;
+            rdata = 32'(cal.status.rms);
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalMean: begin
+            err = write;
+            rdata = 32'(cal.status.mean);
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalPasses: begin
+            err = write;
+            rdata = 32'(cal.status.passes);
+            if (!cal_settled()) rmask = '0;
           end
           RegMonCfg: begin
             if (write) mon_cfg = merge(mon_cfg, wdata, bytes, 32'hFF_FFFF);
@@ -972,7 +1196,7 @@ package imf_model_pkg;
           RegPdStatus: begin
             err   = write;
             rdata = {16'd0, pd_pend, pd_sel};
-            if (cal_touched || lead_running) rmask = '0;
+            if (!cal_quiet() || lead_running) rmask = '0;
           end
           default: err = 1;
         endcase
@@ -1005,6 +1229,10 @@ package imf_model_pkg;
       end else begin
         err = 1;
       end
+
+      if (write && !err && addr inside {RegCalCtrl, RegCalScale, RegCalBeatNom, RegCalConvThr,
+                                        RegCalMinSamples, RegMonLatency})
+        cal_post(CalEvSettings, now_clk);
 
       if (err || write) begin
         rdata = '0;
@@ -1064,6 +1292,7 @@ package imf_model_pkg;
         if (!mask[p]) continue;
         if (pd_pend[p]) flags[FlagSwapColl] = 1;
         pd_pend[p] = 1;
+        if (p == cal_ctrl[6:4]) cal_post(CalEvTouch, now_clk);
       end
       if (!lead_running) apply_swaps();
     endfunction
@@ -1144,11 +1373,14 @@ package imf_model_pkg;
         end
         pd_table[bank][p][i] = int'($signed(wdata[PdW-1:0]));
         pd_known[bank][p][i] = 1;
+        pd_bus_accesses++;
+        if (p == cal_ctrl[6:4]) cal_post(CalEvTouch, now_clk);
         rdata = '0;
         return;
       end
+      pd_bus_accesses++;
       rdata = 32'(pd_table[bank][p][i]);
-      if (!pd_known[bank][p][i] || cal_touched) rmask = '0;
+      if (!pd_known[bank][p][i] || (!cal_quiet() && p == cal.cfg.profile)) rmask = '0;
     endfunction
 
     // The apply clock of an idle commit is known only when a test has measured it

@@ -188,6 +188,7 @@ package imf_mon_model_pkg;
     imf_mon_taken_t pipe[$];
     imf_mon_result_t results[$];
     longint flag_clks[$];
+    longint flag_clk;
 
     // Counts
     longint unsigned spacing_flags;
@@ -219,6 +220,7 @@ package imf_mon_model_pkg;
       pipe.delete();
       results.delete();
       flag_clks.delete();
+      flag_clk = -1000;
       spacing_flags = 0;
       taken = 0;
       accepted = 0;
@@ -325,6 +327,13 @@ package imf_mon_model_pkg;
       results.push_back(r);
     endfunction
 
+    // A monitor flag pulse close to this clock, either side
+    function bit flag_near(longint clk, int slack);
+      if (clk <= flag_clk + slack) return 1;
+      foreach (flag_clks[n]) if (flag_clks[n] <= clk + slack) return 1;
+      return 0;
+    endfunction
+
     // Monitor flag pulses due by this clock
     function int unsigned flags_due(longint clk);
       int unsigned count;
@@ -332,6 +341,7 @@ package imf_mon_model_pkg;
       for (int n = flag_clks.size() - 1; n >= 0; n--) begin
         if (flag_clks[n] <= clk) begin
           flag_clks.delete(n);
+          flag_clk = clk;
           count++;
         end
       end

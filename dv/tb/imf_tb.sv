@@ -411,6 +411,12 @@ module imf_tb;
              adc_errors, phase_errors, stable_errors, reset_errors, apb_errors);
     $display("MODEL chirps %0d frames %0d range events %0d clamps %0d", model.chirp_starts,
              model.frame_starts, model.range_events, model.clamp_events);
+    $display("MONITOR samples %0d accepted %0d rejected %0d chirp ends %0d spacing flags %0d",
+             model.mon.taken, model.mon.accepted, model.mon.rejected, model.mon.ends,
+             model.mon.spacing_flags);
+    $display("ENGINE passes %0d updates %0d, swap boundaries told apart %0d early %0d late, %0d undecided",
+             model.cal_passes_seen, model.cal_updates_seen, model.fork_primary,
+             model.fork_alternate, model.fork_undecided);
     if (tb_errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;

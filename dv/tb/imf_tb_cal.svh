@@ -35,4 +35,29 @@ function automatic void cal_chain_clock(longint arrival_cycle);
     model.mon.strobe(longint'(clk_count), arrival_cycle, out_record(arrival_cycle), mon_i, mon_q);
   model.mon.clock(longint'(clk_count));
   if (model.mon.flags_due(longint'(clk_count)) > 0) model.flags[FlagMonitor] = 1;
+  model.cal_deliver();
 endfunction
+
+// Compare the bank selection with the model where no engine swap is outstanding
+function automatic void cal_check_banks(logic [31:0] status);
+  for (int p = 0; p < NumProfiles; p++) begin
+    if (!model.sel_settled(p)) continue;
+    if (status[p] !== model.pd_sel[p] || status[8+p] !== model.pd_pend[p])
+      tb_error($sformatf(
+               "PD_STATUS profile %0d: sel %b pend %b, expected %b %b",
+               p,
+               status[p],
+               status[8+p],
+               model.pd_sel[p],
+               model.pd_pend[p]
+               ));
+  end
+endfunction
+
+// Wait until no engine result or swap is outstanding, so that the banks are known
+task automatic cal_wait_quiet(longint unsigned max_clocks);
+  longint unsigned limit;
+  limit = clk_count + max_clocks;
+  while (!model.cal_quiet() && clk_count < limit) @(negedge clk);
+  if (!model.cal_quiet()) tb_error($sformatf("engine not settled after %0d clocks", max_clocks));
+endtask

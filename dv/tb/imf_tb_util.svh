@@ -212,7 +212,9 @@ endfunction
 task automatic check_flags(string where);
   logic [31:0] value;
   logic [ 7:0] mask;
-  mask = model.cal_touched ? 8'h0F : 8'hFF;
+  mask = 8'hFF;
+  if (!model.cal_settled()) mask[7:4] = 4'b0100;
+  if (model.mon.flag_near(model.now_clk, MonFlagSlack)) mask[6] = 1'b0;
   apb_read(RegFlags, value);
   $display("  flags at %s: 0x%0h, model 0x%0h", where, value[7:0], model.flags);
   if (((value[7:0] ^ model.flags) & mask) != 0)

@@ -218,18 +218,16 @@ task automatic cal_start_tracking();
   join_none
 endtask
 
-// Take the bank selection from the design, since the model leaves out the engine's swaps
+// Check the bank selection against the model, which predicts the engine's swaps
 function automatic void cal_sync_model(logic [31:0] status);
-  if (model.cal_touched) begin
-    model.pd_sel  = status[7:0];
-    model.pd_pend = status[15:8];
-  end
+  cal_check_banks(status);
 endfunction
 
 // Fill both banks of a profile while no frame runs, swapping between them
 task automatic cal_load_banks(int unsigned p, int value);
   logic [31:0] status;
   int unsigned shadow;
+  cal_wait_quiet(4000);
   for (int pass = 0; pass < 2; pass++) begin
     apb_read(RegPdStatus, status);
 
@@ -326,7 +324,6 @@ endtask
 // Start the frame and the beat, sampled cal_beat_phase clocks after a PFD edge. A running beat
 // stops for 12 clocks first, so its last sample keeps the monitor's spacing.
 task automatic cal_start_frame();
-  check_mod_en = 1'b0;
   cal_set_beat_phase(cal_beat_phase);
   @(negedge clk);
   while (stb_phase != cal_beat_phase) @(negedge clk);
