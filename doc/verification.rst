@@ -76,6 +76,63 @@ it. Other idle commits apply at once in the model, which is inside the allowed
 6 cycles. A test that has measured the apply clock of the first commit hands
 it to the model, which then predicts every access around it exactly.
 
+Calibration chain
+~~~~~~~~~~~~~~~~~
+
+The model closes the calibration loop from the beat samples that the bench
+drives, so the modulus is checked on every PFD cycle of every calibration
+test. ``dv/model/imf_mon_model_pkg.sv`` models the linearity monitor and
+``dv/model/imf_cal_model_pkg.sv`` the calibration engine. The monitor model
+takes each ``mon_valid_i`` strobe at the edge that samples it, with the
+output-timeline record of its arrival cycle: the cycle of the previous PFD
+edge for a strobe sampled at a PFD edge, otherwise the current cycle. It
+applies the 12-clock rule, the eligibility and the chirp boundary, and computes
+the phase and magnitude with the fixed-point CORDIC of the monitor note, stage
+by stage, so both are bit-exact rather than within the accuracy bounds. The
+magnitude test, the run of rejections against ``max_gap`` and the unwrap with
+n x ``CAL_BEAT_NOM`` modulo 2^34 follow.
+
+The engine model receives its inputs in clock order: register writes and
+commits at their completing edge, monitor results 27 clocks after arrival,
+and the chirp starts and ramp ends of the output timeline also 27 clocks late.
+At the ramp end that completes a pass it reads the active bank of the model,
+writes the new table to the shadow bank and posts a swap request. The status
+fields and flags 4, 5 and 7 take the pass result at the same time.
+
+The specification bounds the clock of a swap request only loosely, so the model
+posts each request with a window. It opens at the ramp end of the pass and
+closes 1,005 clocks later, plus one clock for every bus access to a bank RAM
+since then. These are the 27 clocks of event delay, 77 of drain, division,
+root and decision, the 900 of the update and one to register the request. At
+each lead chirp start the model applies the requests whose window has closed
+and keeps those whose window has not opened. When the window holds the chirp
+start and the chirp is of the requesting profile, the model runs two modulus
+streams from that cycle, one with the swap applied and one without. The first
+modulus that only one stream predicts decides which one the model keeps, and
+engine inputs after that chirp start wait for the decision. Outside a frame a
+request applies 4 clocks after its window closes.
+
+Reads of ``CAL_STATUS``, ``CAL_RMS``, ``CAL_MEAN`` and ``CAL_PASSES``, flags 4,
+5 and 7 and STATUS bit 6 are compared with the model except from the ramp end
+of a chirp of the calibrated profile until the window of its pass has closed.
+``PD_STATUS`` is compared between frames, and by ``cal_sync_model`` inside
+them, for every profile without an outstanding engine swap. Table reads of the
+calibrated profile are compared once no engine result or swap is outstanding.
+Flag 6 is compared except within 4 clocks of a monitor flag pulse.
+
+A pass that ends without an update ends at the count check (discarded, 29
+clocks after the ramp end) or at the decision (frozen or diverged, 104 clocks).
+A chirp of the profile that starts in the output timeline before then does not
+count for the next pass. The specification gives no clock for the end of a
+pass, so these figures come from the pipeline of ``doc/pd_cal.rst``, and the
+model stops comparing the status fields when a chirp starts within 104 clocks
+of such a ramp end, until a swap, an enable, a retarget or a commit starts the
+count again. It does the same when the modulus check is off while a fork is
+open and the model has to guess the boundary. The design is not consistent
+here. In ``cal_freeze`` it leaves out the chirp that starts 96 clocks after the
+ramp end of a frozen pass of two chirps, and in ``cov_cal_limits`` it counts
+the chirp that starts 96 clocks after a frozen pass of one chirp.
+
 Tests
 -----
 
@@ -212,8 +269,8 @@ requested in a chirp-start cycle now waits for the following chirp, so
 What the bench does not check
 -----------------------------
 
-Flags 4 to 7 and the calibration status registers are compared only while
-calibration has never been enabled. An idle commit applies within 6 PFD cycles
+Calibration status reads within a pass-end window are not compared, and the
+``cov_tests.svh`` calibration tests switch the modulus check off. An idle commit applies within 6 PFD cycles
 of its write at a clock that the specification leaves open, so outside
 ``arm_apply`` the model applies it at once and does not compare reads of CTRL,
 STATUS, ACTIVE and the tables within 40 clocks of a commit write or within 8

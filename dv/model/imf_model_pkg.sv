@@ -20,7 +20,10 @@ package imf_model_pkg;
 
   // A pass without an update ends after its ramp end at the count check (discarded) or at the
   // decision (frozen or diverged), in clocks. A chirp of the profile that starts in the output
-  // timeline by then does not count for the next pass.
+  // timeline by then does not count for the next pass. The specification gives no clock for the
+  // end of a pass, so the count of a chirp that starts within CalDecisionEnd of such a ramp end
+  // stays open, and the status fields go unchecked until a swap, enable, retarget or commit
+  // starts the count again.
   localparam int CalDiscardEnd = MonPipeLat + 2;
   localparam int CalDecisionEnd = MonPipeLat + 2 + 49 + 25 + 1;
 
@@ -242,9 +245,15 @@ package imf_model_pkg;
     longint unsigned cal_event_order;
     longint cal_window_end;
     longint cal_count_from;
+    longint cal_pass_end_clk;
+    bit cal_count_open;
+    bit cal_swap_guessed;
     longint unsigned pd_bus_accesses;
     imf_phase_e out_phase_prev;
     longint unsigned cal_passes_seen;
+    bit cal_trace;
+    longint unsigned cal_reads_checked;
+    longint unsigned cal_reads_unsettled;
     longint unsigned cal_updates_seen;
     imf_cal_swap_t cal_swaps[$];
     imf_cal_swap_t fork_req;
@@ -261,6 +270,7 @@ package imf_model_pkg;
     longint unsigned fork_undecided;
 
     function new();
+      cal_trace = $test$plusargs("CAL_TRACE");
       reset();
     endfunction
 
@@ -356,9 +366,14 @@ package imf_model_pkg;
       cal_event_order = 0;
       cal_window_end = -1;
       cal_count_from = -1;
+      cal_pass_end_clk = -1000;
+      cal_count_open = 0;
+      cal_swap_guessed = 0;
       pd_bus_accesses = 0;
       out_phase_prev = PhaseOff;
       cal_passes_seen = 0;
+      cal_reads_checked = 0;
+      cal_reads_unsettled = 0;
       cal_updates_seen = 0;
       now_clk = 0;
       chirp_serial = 0;
@@ -746,17 +761,36 @@ package imf_model_pkg;
       imf_cal_pass_t pass;
       int active_words[PdEntries];
       int unsigned p;
+      if (cal_trace && ev.kind != CalEvSample)
+        $display("CAL_TRACE clk %0d: %s profile %0d chirp %0d at %0d, engine passes %0d",
+                 ev.clk, ev.kind.name(), ev.profile, ev.serial, ev.ramp_end_clk,
+                 cal.status.passes);
       case (ev.kind)
-        CalEvSettings: cal.set_cfg(ev.cfg);
+        CalEvSettings: begin
+          if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile) begin
+            cal_count_open = 0;
+            cal_swap_guessed = 0;
+          end
+          cal.set_cfg(ev.cfg);
+        end
         CalEvCommit: begin
+          cal_count_open = 0;
+          cal_swap_guessed = 0;
           cal.set_cfg(ev.cfg);
           cal.commit();
         end
         CalEvTouch: cal.bus_touch();
-        CalEvSwap: if (ev.profile == cal.cfg.profile) cal.swap_applied();
+        CalEvSwap:
+        if (ev.profile == cal.cfg.profile) begin
+          cal_count_open = 0;
+          cal.swap_applied();
+        end
         CalEvChirpStart:
-        if (ev.profile == cal.cfg.profile && ev.ramp_end_clk > cal_count_from)
-          cal.chirp_start(int'(ev.serial));
+        if (ev.profile == cal.cfg.profile) begin
+          if (ev.ramp_end_clk > cal_count_from) cal.chirp_start(int'(ev.serial));
+          if (ev.ramp_end_clk <= cal_pass_end_clk + CalDecisionEnd && cal.state == imf_cal_model::StateCount)
+            cal_count_open = 1;
+        end
         CalEvSample: cal.sample(ev.sample);
         CalEvRampEnd: begin
           if (ev.profile != cal.cfg.profile) return;
@@ -768,6 +802,7 @@ package imf_model_pkg;
           if (pass.converged) flags[FlagCalConv] = 1;
           if (pass.diverged) flags[FlagCalDiv] = 1;
           cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
+          cal_pass_end_clk = (pass.result == CalPassUpdated) ? -1000 : ev.ramp_end_clk;
           if (pass.result == CalPassDiscarded) cal_count_from = ev.ramp_end_clk + CalDiscardEnd;
           else if (!pass.swap || pass.diverged) cal_count_from = ev.ramp_end_clk + CalDecisionEnd;
           if (pass.result == CalPassUpdated) begin
@@ -786,7 +821,7 @@ package imf_model_pkg;
     // Reported fields are not settled from a ramp end of the calibrated profile until the latest
     // clock its pass result can show, nor while events wait for a fork
     function bit cal_settled();
-      if (fork_open || now_clk <= cal_window_end) return 0;
+      if (fork_open || cal_count_open || cal_swap_guessed || now_clk <= cal_window_end) return 0;
       foreach (cal_events[n])
         if (cal_events[n].kind == CalEvRampEnd && cal_events[n].ramp_end_clk <= now_clk &&
             cal_events[n].profile == cal.cfg.profile)
@@ -814,6 +849,7 @@ package imf_model_pkg;
       imf_cal_swap_t kept[$];
       if (fork_open && p_chirp == fork_profile) begin
         fork_undecided++;
+        cal_swap_guessed = 1;
         $display("model: swap of profile %0d at lead %0d or at lead %0d not told apart by the modulus, the earlier taken",
                  fork_profile, fork_lead, lead);
         resolve_fork(1'b1);
@@ -1069,7 +1105,7 @@ package imf_model_pkg;
             };
             rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
             if (clk_near_commit()) rmask = rmask & ~32'h30;
-            if (!cal_settled()) rmask[6] = 0;
+            rmask[6] = cal_settled();
           end
           RegFlags: begin
             if (write) flags = flags & ~(wdata[7:0] & bytes[7:0]);
@@ -1228,6 +1264,11 @@ package imf_model_pkg;
         pd_access(write, addr, wdata, strb, err, rdata, rmask);
       end else begin
         err = 1;
+      end
+
+      if (!write && addr inside {RegCalStatus, RegCalRms, RegCalMean, RegCalPasses}) begin
+        if (cal_settled()) cal_reads_checked++;
+        else cal_reads_unsettled++;
       end
 
       if (write && !err && addr inside {RegCalCtrl, RegCalScale, RegCalBeatNom, RegCalConvThr,

@@ -417,6 +417,8 @@ module imf_tb;
     $display("ENGINE passes %0d updates %0d, swap boundaries told apart %0d early %0d late, %0d undecided",
              model.cal_passes_seen, model.cal_updates_seen, model.fork_primary,
              model.fork_alternate, model.fork_undecided);
+    $display("ENGINE status reads compared %0d, within a pass-end window %0d",
+             model.cal_reads_checked, model.cal_reads_unsettled);
     if (tb_errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
