@@ -120,6 +120,7 @@ package imf_cal_model_pkg;
     typedef enum int {
       StateOff,
       StateCount,
+      StateEnding,
       StateWaitSwap,
       StateStopped
     } state_e;
@@ -127,12 +128,13 @@ package imf_cal_model_pkg;
     imf_cal_model_cfg_t    cfg;
     imf_cal_model_status_t status;
     state_e                state;
+    state_e                state_after;
     longint                prev_rms;
 
     // Pass accumulators
+    int                    started                [$];
     int unsigned           counted;
-    bit                    chirp_open;
-    int                    chirp_number;
+    int                    sample_chirp;
     longint                node_sum               [PdEntries];
     longint                count;
     longint                square_sum;
@@ -172,6 +174,7 @@ package imf_cal_model_pkg;
       cfg.advance = keep.advance;
       status = '{default: 0};
       state = StateOff;
+      state_after = StateOff;
       prev_rms = 0;
       clear_pass();
     endfunction
@@ -182,10 +185,11 @@ package imf_cal_model_pkg;
       copy.cfg = cfg;
       copy.status = status;
       copy.state = state;
+      copy.state_after = state_after;
       copy.prev_rms = prev_rms;
+      copy.started = started;
       copy.counted = counted;
-      copy.chirp_open = chirp_open;
-      copy.chirp_number = chirp_number;
+      copy.sample_chirp = sample_chirp;
       copy.node_sum = node_sum;
       copy.count = count;
       copy.square_sum = square_sum;
@@ -196,6 +200,10 @@ package imf_cal_model_pkg;
       copy.reference = reference;
       copy.interval_sum = interval_sum;
       copy.interval_count = interval_count;
+      copy.samples_binned = samples_binned;
+      copy.errors_saturated = errors_saturated;
+      copy.nodes_saturated = nodes_saturated;
+      copy.updates_saturated = updates_saturated;
       return copy;
     endfunction
 
@@ -205,9 +213,9 @@ package imf_cal_model_pkg;
 
     // Start counting chirps for a new pass
     function void clear_pass();
+      started.delete();
       counted = 0;
-      chirp_open = 0;
-      chirp_number = 0;
+      sample_chirp = -1;
       foreach (node_sum[i]) node_sum[i] = 0;
       count = 0;
       square_sum = 0;
@@ -252,7 +260,7 @@ package imf_cal_model_pkg;
     // Commit applied
     function void commit();
       status.prev_valid = 0;
-      if (state == StateCount || state == StateWaitSwap) begin
+      if (state == StateCount || state == StateWaitSwap || state == StateEnding) begin
         state = StateCount;
         clear_pass();
       end
@@ -271,17 +279,16 @@ package imf_cal_model_pkg;
       end
     endfunction
 
-    // Chirp of the calibrated profile starts in the output timeline
-    function void chirp_start(int chirp);
-      running = 0;
-      reference = 0;
-      interval_sum = 0;
-      interval_count = 0;
-      chirp_open = 0;
-      if (state == StateCount && counted < chirps_per_pass()) begin
-        chirp_open = 1;
-        chirp_number = chirp;
-      end
+    // Chirp of the calibrated profile starts in the output timeline, 1 when it counts
+    function bit chirp_start(int chirp);
+      if (state != StateCount || started.size() >= chirps_per_pass()) return 0;
+      started.push_back(chirp);
+      return 1;
+    endfunction
+
+    function bit in_pass(int chirp);
+      foreach (started[i]) if (started[i] == chirp) return 1;
+      return 0;
     endfunction
 
     // Offset of ramp samples for the fractional monitor latency
@@ -299,13 +306,14 @@ package imf_cal_model_pkg;
       longint weight;
       int     node;
       longint fraction;
-      if (!chirp_open || s.chirp != chirp_number || !s.accepted) return;
+      if (!s.accepted || !in_pass(s.chirp)) return;
       k_m = longint'(s.k) - longint'(cfg.latency);
       window = -longint'(cfg.advance);
       accepted++;
 
       // Running error and reference
-      if (s.first) begin
+      if (s.first || s.chirp != sample_chirp) begin
+        sample_chirp = s.chirp;
         running = 0;
         reference = 0;
         interval_sum = 0;
@@ -388,8 +396,7 @@ package imf_cal_model_pkg;
     // Ramp of a chirp of the calibrated profile ended, 1 when it ends a pass
     function bit chirp_end(int chirp, int active[PdEntries], output imf_cal_pass_t pass);
       pass = '{default: 0};
-      if (!chirp_open || chirp != chirp_number) return 0;
-      chirp_open = 0;
+      if (state != StateCount || !in_pass(chirp)) return 0;
       counted++;
       if (counted < chirps_per_pass()) return 0;
       evaluate(active, pass);
@@ -453,8 +460,15 @@ package imf_cal_model_pkg;
     function void finish_pass(ref imf_cal_pass_t pass, input state_e next);
       pass.prev_valid = status.prev_valid;
       pass.passes = status.passes;
-      state = next;
+      state = StateEnding;
+      state_after = next;
       clear_pass();
+    endfunction
+
+    // Result of the pass reported, so later chirp starts count for the next pass
+    function void pass_end();
+      if (state != StateEnding) return;
+      state = state_after;
       set_busy();
     endfunction
 
