@@ -415,6 +415,57 @@ from the design.
        show the predicted 62.5 kHz within the limit and lie outside the limit
        around zero
 
+Calibration engine model and unit bench
+---------------------------------------
+
+``dv/model/imf_cal_model_pkg.sv`` holds ``imf_cal_model``, a bit-exact model
+of the calibration engine written from the rules of the specification. You
+give it the settings as a ``imf_cal_model_cfg_t`` with ``set_cfg()``, each
+chirp start of the calibrated profile in the output timeline with
+``chirp_start()``, each monitor result with the tags of its arrival with
+``sample()``, and each ramp end with ``chirp_end()``, which takes the active
+table. When that ramp ends a pass, ``chirp_end()`` returns an
+``imf_cal_pass_t`` with the result, rms, mean, flags, the swap request, the
+count of passes and the 256 words written to the shadow bank. ``pass_end()``
+marks the clock at which the engine reports it, from which later chirp starts
+count for the next pass. ``swap_applied()``, ``commit()``, ``bus_touch()``
+and ``reset()`` take the other events. The model keeps the widths of
+``doc/pd_cal.rst``: P and P - R - c wrap at 32 bits, e saturates at
++/-(2^19 - 1), node sums saturate at 32 bits, the square sum and the counts
+saturate, and the mean saturates at 32 bits.
+
+``dv/unit/cal/`` is the unit bench of ``imf_cal``, compared with that model.
+It plays the monitor and the predistortion side of the table interface, and
+checks every table word written, each swap request, the status outputs and
+the three flags. ``dv/unit/cal/README.rst`` lists what it drives and checks,
+and ``cal.list`` holds its tests, which ``make test`` runs as
+``unit/cal/<test>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cal.list``
+     - Status
+   * - ``cal_random`` seeds 1, 2, 5 and 6, ``cal_limits``, ``cal_few`` seed
+       1, ``cal_diverge``, ``cal_reset``
+     - pass
+   * - ``cal_empty``, ``cal_few`` seed 2
+     - known issue: a pass with no accepted sample and ``CAL_MIN_SAMPLES`` 0
+       updates the table, where the specification discards it
+   * - ``cal_random`` seed 3
+     - known issue: a commit after a divergence starts the engine again,
+       where the specification keeps it stopped until ``CAL_CTRL.en`` is
+       cleared and set
+   * - ``cal_random`` seed 7
+     - known issue: samples of a chirp that started before a swap applied
+       are binned into the next pass when the swap applies while they are in
+       flight
+   * - ``cal_random`` seed 4, ``+READ_LATENCY=2``
+     - known issue: read data two clocks after the grant fails the engine's
+       own assertion ``ReadDataInTime``, and ``doc/pd_cal.rst`` does not give
+       the read latency of the table interface
+
 Coverage
 --------
 
