@@ -73,7 +73,8 @@ package imf_model_pkg;
     CalEvSwap,
     CalEvChirpStart,
     CalEvSample,
-    CalEvRampEnd
+    CalEvRampEnd,
+    CalEvPassEnd
   } imf_cal_event_e;
 
   typedef struct {
@@ -244,7 +245,6 @@ package imf_model_pkg;
     imf_cal_event_t cal_events[$];
     longint unsigned cal_event_order;
     longint cal_window_end;
-    longint cal_count_from;
     longint cal_pass_end_clk;
     bit cal_count_open;
     bit cal_swap_guessed;
@@ -365,7 +365,6 @@ package imf_model_pkg;
       cal_events.delete();
       cal_event_order = 0;
       cal_window_end = -1;
-      cal_count_from = -1;
       cal_pass_end_clk = -1000;
       cal_count_open = 0;
       cal_swap_guessed = 0;
@@ -783,12 +782,15 @@ package imf_model_pkg;
         CalEvSwap:
         if (ev.profile == cal.cfg.profile) begin
           cal_count_open = 0;
+          cal.pass_end();
           cal.swap_applied();
         end
+        CalEvPassEnd: cal.pass_end();
         CalEvChirpStart:
         if (ev.profile == cal.cfg.profile) begin
-          if (ev.ramp_end_clk > cal_count_from) cal.chirp_start(int'(ev.serial));
-          if (ev.ramp_end_clk <= cal_pass_end_clk + CalDecisionEnd && cal.state == imf_cal_model::StateCount)
+          void'(cal.chirp_start(int'(ev.serial)));
+          if (ev.ramp_end_clk <= cal_pass_end_clk + CalDecisionEnd &&
+              cal.state inside {imf_cal_model::StateCount, imf_cal_model::StateEnding})
             cal_count_open = 1;
         end
         CalEvSample: cal.sample(ev.sample);
@@ -803,8 +805,10 @@ package imf_model_pkg;
           if (pass.diverged) flags[FlagCalDiv] = 1;
           cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
           cal_pass_end_clk = (pass.result == CalPassUpdated) ? -1000 : ev.ramp_end_clk;
-          if (pass.result == CalPassDiscarded) cal_count_from = ev.ramp_end_clk + CalDiscardEnd;
-          else if (!pass.swap || pass.diverged) cal_count_from = ev.ramp_end_clk + CalDecisionEnd;
+          if (pass.result == CalPassDiscarded)
+            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDiscardEnd + MonPipeLat, p);
+          else if (pass.result != CalPassUpdated)
+            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDecisionEnd + MonPipeLat, p);
           if (pass.result == CalPassUpdated) begin
             cal_updates_seen++;
             foreach (pass.words[i]) begin
