@@ -9,7 +9,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_mash_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv rtl/imf_pd.sv rtl/imf_mash.sv formal/imf_apb_props.sv formal/imf_pd_props.sv formal/imf_mash_props.sv formal/imf_props_bind.sv formal/imf_mash_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_mash_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs_ctrl.sv rtl/imf_regs.sv rtl/imf_pd.sv rtl/imf_mash.sv formal/imf_apb_props.sv formal/imf_pd_props.sv formal/imf_mash_props.sv formal/imf_props_bind.sv formal/imf_mash_fv.sv
 prep -top imf_mash_fv
 
 [files]
@@ -17,6 +17,7 @@ rtl/imf_pkg.sv ../rtl/imf_pkg.sv
 rtl/imf_assert.svh ../rtl/imf_assert.svh
 rtl/imf_ram_sp.sv ../rtl/imf_ram_sp.sv
 rtl/imf_regs_tab.sv ../rtl/imf_regs_tab.sv
+rtl/imf_regs_ctrl.sv ../rtl/imf_regs_ctrl.sv
 rtl/imf_regs.sv ../rtl/imf_regs.sv
 rtl/imf_pd.sv ../rtl/imf_pd.sv
 rtl/imf_mash.sv ../rtl/imf_mash.sv

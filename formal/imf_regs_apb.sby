@@ -8,7 +8,7 @@ depth 16
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_regs_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv formal/imf_apb_props.sv formal/imf_regs_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_regs_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs_ctrl.sv rtl/imf_regs.sv formal/imf_apb_props.sv formal/imf_regs_fv.sv
 prep -top imf_regs_fv
 
 [files]
@@ -16,6 +16,7 @@ rtl/imf_pkg.sv ../rtl/imf_pkg.sv
 rtl/imf_assert.svh ../rtl/imf_assert.svh
 rtl/imf_ram_sp.sv ../rtl/imf_ram_sp.sv
 rtl/imf_regs_tab.sv ../rtl/imf_regs_tab.sv
+rtl/imf_regs_ctrl.sv ../rtl/imf_regs_ctrl.sv
 rtl/imf_regs.sv ../rtl/imf_regs.sv
 formal/imf_apb_props.sv imf_apb_props.sv
 formal/imf_regs_fv.sv imf_regs_fv.sv

@@ -3,6 +3,7 @@ ${IMF_ROOT}/rtl/imf_pkg.sv
 ${IMF_ROOT}/rtl/imf_sync.sv
 ${IMF_ROOT}/rtl/imf_ram_sp.sv
 ${IMF_ROOT}/rtl/imf_regs_tab.sv
+${IMF_ROOT}/rtl/imf_regs_ctrl.sv
 ${IMF_ROOT}/rtl/imf_regs.sv
 ${IMF_ROOT}/rtl/imf_seq_prep.sv
 ${IMF_ROOT}/rtl/imf_seq.sv

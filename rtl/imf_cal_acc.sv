@@ -631,6 +631,7 @@ module imf_cal_acc
       .Width(CalAccW)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),

@@ -412,6 +412,7 @@ module imf_pd
         .Width(PdW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),

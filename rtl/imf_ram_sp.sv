@@ -5,6 +5,7 @@ module imf_ram_sp #(
     parameter int unsigned Width = 32
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,
     input  logic                     req_i,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] addr_i,
@@ -88,9 +89,16 @@ module imf_ram_sp #(
   // Hold the last read word
   // The macro output is not defined after a write or an idle clock, so a
   // flag selects a copy of the last read word there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= req_i && !we_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    rd_valid_q <= req_i && !we_i;
-    hold_q     <= rdata_o;
+    hold_q <= rdata_o;
   end
 
   assign rdata_o = rd_valid_q ? macro_rdata : hold_q;
@@ -115,12 +123,7 @@ module imf_ram_sp #(
 
 `endif
 
-  // The wrapper has no reset, so the assertions run with a constant one.
-`ifndef SYNTHESIS
-  logic rst_ni;
-  assign rst_ni = 1'b1;
-`endif
-
+  // Check the request
   `IMF_ASSERT(AddrKnown_A, req_i |-> !$isunknown(addr_i))
   `IMF_ASSERT(WeKnown_A, req_i |-> !$isunknown(we_i))
   `IMF_ASSERT(AddrInRange_A, req_i |-> (32'(addr_i) < Depth))

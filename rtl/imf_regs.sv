@@ -217,30 +217,21 @@ module imf_regs
   logic           [      NumRw-1:0][ ApbDataW-1:0]               rw_d;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_shadow_q;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_active_q;
-  imf_frame_cfg_t                                                frame_cfg_q;
   imf_frame_cfg_t                                                frame_cfg_shadow;
-  logic                                                          arm_q;
-  logic                                                          arm_d;
-  logic                                                          arm_defer_q;
-  logic                                                          arm_defer_d;
-  logic                                                          sync_src_q;
-  logic                                                          sync_src_d;
-  logic                                                          pending_q;
-  logic                                                          pending_d;
-  logic                                                          config_valid_q;
-  logic                                                          trigger_q;
-  logic                                                          trigger_d;
   logic                                                          park_load_q;
   logic                                                          park_load_d;
   logic                                                          seed_load_q;
   logic                                                          seed_load_d;
-  logic                                                          arm_refused;
-  logic                                                          frame_bad;
-  logic                                                          flag_config_q;
-  logic           [   NumFlags-1:0]                              flags_q;
-  logic           [   NumFlags-1:0]                              flags_clear;
-  logic                                                          irq_q;
   logic                                                          cal_stopped;
+
+  // Control
+  logic                                                          ctrl_write;
+  logic                                                          arm;
+  logic                                                          sync_src;
+  logic                                                          pending;
+  logic                                                          config_valid;
+  logic           [   NumFlags-1:0]                              flags;
+  logic           [   NumFlags-1:0]                              flags_clear;
 
   // Forwarded accesses
   logic                                                          tab_req_q;
@@ -277,22 +268,22 @@ module imf_regs
         RegId:        dec_rdata = IdValue;
         RegCtrl: begin
           dec_ro       = 1'b0;
-          dec_rdata[0] = arm_q;
-          dec_rdata[1] = sync_src_q;
-          dec_rdata[2] = pending_q;
+          dec_rdata[0] = arm;
+          dec_rdata[1] = sync_src;
+          dec_rdata[2] = pending;
         end
         RegStatus: begin
           dec_rdata[0] = seq_status_i.armed;
           dec_rdata[1] = seq_status_i.waiting;
           dec_rdata[2] = seq_status_i.lead_running;
           dec_rdata[3] = seq_status_i.out_running;
-          dec_rdata[4] = pending_q;
-          dec_rdata[5] = config_valid_q;
+          dec_rdata[4] = pending;
+          dec_rdata[5] = config_valid;
           dec_rdata[6] = cal_status_i.busy;
         end
         RegFlags: begin
           dec_ro                  = 1'b0;
-          dec_rdata[NumFlags-1:0] = flags_q;
+          dec_rdata[NumFlags-1:0] = flags;
         end
         RegFrameCtr:  dec_rdata = frame_ctr_i;
         RegChirpCtr:  dec_rdata = chirp_ctr_i;
@@ -349,7 +340,7 @@ module imf_regs
     end else if (pwrite_i) begin
       if (dec_ro) begin
         dec_err = 1'b1;
-      end else if (dec_shadow && pending_q) begin
+      end else if (dec_shadow && pending) begin
         dec_err = 1'b1;
       end else if ((dec_kind == AccTab || dec_kind == AccPd) && !full_strb) begin
         dec_err = 1'b1;
@@ -421,95 +412,6 @@ module imf_regs
     frame_cfg_shadow.advance = rw_q[RwCalAdvance][AdvanceW-1:0];
   end
 
-  assign frame_bad = (frame_cfg_shadow.last < frame_cfg_shadow.first)
-                     || (frame_cfg_shadow.loops == '0);
-
-  // Copy the frame settings at commit as they will run
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_cfg_q       <= '0;
-      frame_cfg_q.loops <= LoopW'(1);
-      frame_cfg_q.count <= LoopW'(1);
-    end else if (commit_apply_i) begin
-      frame_cfg_q <= frame_cfg_shadow;
-      if (frame_cfg_shadow.last < frame_cfg_shadow.first) begin
-        frame_cfg_q.last <= frame_cfg_shadow.first;
-      end
-      if (frame_cfg_shadow.loops == '0) begin
-        frame_cfg_q.loops <= LoopW'(1);
-      end
-    end
-  end
-
-  // Control register and commit
-  always_comb begin
-    arm_d       = arm_q;
-    arm_defer_d = arm_defer_q;
-    sync_src_d  = sync_src_q;
-    pending_d   = pending_q;
-    trigger_d   = 1'b0;
-    arm_refused = 1'b0;
-
-    // Clear arm at the end of the last frame
-    if (arm_clear_i) begin
-      arm_d = 1'b0;
-    end
-
-    // Apply the commit and a deferred arm
-    if (commit_apply_i) begin
-      pending_d   = 1'b0;
-      arm_defer_d = 1'b0;
-      if (arm_defer_q) begin
-        arm_d = 1'b1;
-      end
-    end
-
-    // Take a CTRL write
-    // A commit written while one is pending merges with it, so that a second
-    // apply cannot swap the table RAMs back.
-    if (reg_write && addr == RegCtrl && pstrb_i[0]) begin
-      sync_src_d = pwdata_i[1];
-      trigger_d  = pwdata_i[3];
-      if (pwdata_i[2] && !pending_q) begin
-        pending_d = 1'b1;
-      end
-      if (!pwdata_i[0]) begin
-        arm_d       = 1'b0;
-        arm_defer_d = 1'b0;
-      end else if (pwdata_i[2] && commit_apply_i) begin
-        arm_d = 1'b1;
-      end else if (pwdata_i[2]) begin
-        arm_defer_d = 1'b1;
-      end else if (config_valid_q) begin
-        arm_d = 1'b1;
-      end else begin
-        arm_refused = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q          <= 1'b0;
-      arm_defer_q    <= 1'b0;
-      sync_src_q     <= 1'b0;
-      pending_q      <= 1'b0;
-      config_valid_q <= 1'b0;
-      trigger_q      <= 1'b0;
-      flag_config_q  <= 1'b0;
-    end else begin
-      arm_q         <= arm_d;
-      arm_defer_q   <= arm_defer_d;
-      sync_src_q    <= sync_src_d;
-      pending_q     <= pending_d;
-      trigger_q     <= trigger_d;
-      flag_config_q <= arm_refused || (commit_apply_i && frame_bad);
-      if (commit_apply_i) begin
-        config_valid_q <= 1'b1;
-      end
-    end
-  end
-
   // Pulse the loads on a write to PARK or MASH_SEED
   assign park_load_d = reg_write && addr == RegPark && |pstrb_i;
   assign seed_load_d = reg_write && addr == RegMashSeed && |pstrb_i;
@@ -524,21 +426,36 @@ module imf_regs
     end
   end
 
-  // Keep the sticky flags
-  // A flag set in the clock of a clearing write stays set.
+  // Commit, arm and flags
+  assign ctrl_write = reg_write && addr == RegCtrl && pstrb_i[0];
   assign flags_clear = (reg_write && addr == RegFlags)
                        ? (pwdata_i[NumFlags-1:0] & {NumFlags{pstrb_i[0]}})
                        : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flags_q <= '0;
-      irq_q   <= 1'b0;
-    end else begin
-      flags_q <= (flags_q & ~flags_clear) | flag_set_i;
-      irq_q   <= |(flags_q & rw_q[RwIrqEn][NumFlags-1:0]);
-    end
-  end
+  imf_regs_ctrl u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_write_i   (ctrl_write),
+      .ctrl_arm_i     (pwdata_i[0]),
+      .ctrl_sync_src_i(pwdata_i[1]),
+      .ctrl_commit_i  (pwdata_i[2]),
+      .ctrl_trigger_i (pwdata_i[3]),
+      .frame_shadow_i (frame_cfg_shadow),
+      .commit_apply_i (commit_apply_i),
+      .arm_clear_i    (arm_clear_i),
+      .frame_cfg_o    (frame_cfg_o),
+      .pending_o      (pending),
+      .config_valid_o (config_valid),
+      .arm_o          (arm),
+      .sync_src_o     (sync_src),
+      .trigger_o      (trigger_o),
+      .flag_set_i     (flag_set_i),
+      .flags_clear_i  (flags_clear),
+      .irq_en_i       (rw_q[RwIrqEn][NumFlags-1:0]),
+      .flags_o        (flags),
+      .flag_config_o  (flag_config_o),
+      .irq_o          (irq_o)
+  );
 
   // Step the bus transfer
   always_comb begin
@@ -650,18 +567,14 @@ module imf_regs
   assign prdata_o         = prdata_q;
   assign pready_o         = pready_q;
   assign pslverr_o        = pslverr_q;
-  assign frame_cfg_o      = frame_cfg_q;
   assign shadow_first_o   = frame_cfg_shadow.first;
-  assign arm_o            = arm_q;
-  assign sync_src_o       = sync_src_q;
-  assign trigger_o        = trigger_q;
-  assign commit_pending_o = pending_q;
+  assign arm_o            = arm;
+  assign sync_src_o       = sync_src;
+  assign commit_pending_o = pending;
   assign park_o           = rw_q[RwPark][StartW-1:0];
   assign park_load_o      = park_load_q;
   assign seed_load_o      = seed_load_q;
   assign pd_req_o         = pd_req_q;
-  assign flag_config_o    = flag_config_q;
-  assign irq_o            = irq_q;
 
   // Modulator settings, a zero seed taken as one
   always_comb begin
@@ -719,10 +632,7 @@ module imf_regs
   `IMF_ASSERT(PdAckWithReq_A, pd_rsp_i.ack |-> pd_req_o.req)
 
   // Commit
-  `IMF_ASSERT(ApplyWhilePending_A, commit_apply_i |-> pending_q)
   `IMF_ASSERT(NoShadowWriteWhilePending_A,
-              pending_q |-> !(reg_write && dec_shadow) && !(tab_req_q && pwrite_i))
-  `IMF_ASSERT(ArmOnlyWhenValid_A, arm_o |-> config_valid_q)
-  `IMF_ASSERT(TriggerPulse_A, trigger_o |=> !trigger_o)
+              pending |-> !(reg_write && dec_shadow) && !(tab_req_q && pwrite_i))
 
 endmodule

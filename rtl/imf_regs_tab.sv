@@ -247,6 +247,7 @@ module imf_regs_tab
         .Width(ChirpW)
     ) u_chirp (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (chirp_req[r]),
         .we_i   (chirp_we[r]),
         .addr_i (chirp_addr[r]),
@@ -259,6 +260,7 @@ module imf_regs_tab
         .Width(PcodeW)
     ) u_pcode (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (pcode_req[r]),
         .we_i   (pcode_we[r]),
         .addr_i (pcode_addr[r]),

@@ -95,7 +95,6 @@ module imf_seq
   imf_chirp_t                     entry_q;
   logic           [   PcodeW-1:0] entry_pcode_q;
   logic                           entry_valid_q;
-  logic                           configured_q;
   logic           [ChirpIdxW-1:0] next_idx_q;
   logic           [    LoopW-1:0] next_loop_q;
   logic                           prep_ready;
@@ -149,7 +148,6 @@ module imf_seq
   logic                           chirp_fetch_q;
   logic                           fetch_ack;
   logic                           start_chirp_fetch;
-  logic                           start_first_fetch;
   logic                           start_commit_fetch;
   commit_state_e                  commit_state_q;
   logic                           commit_abort_q;
@@ -494,10 +492,6 @@ module imf_seq
       end else if (start_chirp_fetch) begin
         chirp_fetch_q <= 1'b0;
       end
-      if (start_first_fetch) begin
-        next_idx_q  <= frame_cfg_i.first;
-        next_loop_q <= '0;
-      end
       if (apply) begin
         next_idx_q  <= commit_idx_q;
         next_loop_q <= '0;
@@ -509,12 +503,8 @@ module imf_seq
   assign fetch_ack = fetch_req_q && fetch_rsp_i.ack;
   assign commit_window = !rec_q.in_frame && settle_done && !sync_hit && !advance_q;
   assign start_chirp_fetch = !fetch_req_q && chirp_fetch_q && !advance_q;
-  assign start_first_fetch  = !fetch_req_q && !chirp_fetch_q && !advance_q && !rec_q.in_frame
-                              && !entry_valid_q && configured_q
-                              && (commit_state_q == CommitIdle);
-  assign start_commit_fetch = !fetch_req_q && !chirp_fetch_q && !start_first_fetch
-                              && (commit_state_q == CommitIdle) && commit_pending_i
-                              && commit_window;
+  assign start_commit_fetch = !fetch_req_q && !chirp_fetch_q && (commit_state_q == CommitIdle)
+                              && commit_pending_i && commit_window;
 
   // Hold the request until its acknowledge
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,10 +518,6 @@ module imf_seq
       fetch_req_q    <= 1'b1;
       fetch_shadow_q <= 1'b0;
       fetch_idx_q    <= next_idx_q;
-    end else if (start_first_fetch) begin
-      fetch_req_q    <= 1'b1;
-      fetch_shadow_q <= 1'b0;
-      fetch_idx_q    <= frame_cfg_i.first;
     end else if (start_commit_fetch) begin
       fetch_req_q    <= 1'b1;
       fetch_shadow_q <= 1'b1;
@@ -590,18 +576,15 @@ module imf_seq
   end
 
   // Store fetched entries
-  // The active tables hold nothing until the first commit, so no entry is
-  // fetched from them before it.
+  // The first entry of a frame comes from the commit buffer or from the fetch
+  // that follows the last chirp of the previous frame, so the active tables
+  // are never read before the first commit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q       <= '0;
       entry_pcode_q <= '0;
       entry_valid_q <= 1'b0;
-      configured_q  <= 1'b0;
     end else begin
-      if (apply) begin
-        configured_q <= 1'b1;
-      end
       if (fetch_ack && !fetch_shadow_q) begin
         entry_q       <= fetch_rsp_i.chirp;
         entry_pcode_q <= fetch_rsp_i.pcode;
