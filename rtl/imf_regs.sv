@@ -208,6 +208,12 @@ module imf_regs
   logic           [   ApbDataW-1:0]                              dec_rdata;
   logic                                                          dec_err;
   logic                                                          reg_write;
+  logic           [      NumRw-1:0]                              rw_write;
+  logic                                                          prof_write;
+  logic                                                          tab_start;
+  logic                                                          pd_start;
+  logic                                                          swap_start;
+  logic                                                          swap_mask_set;
   logic           [   ProfileW-1:0]                              dec_prof;
   logic           [  ProfWordW-1:0]                              dec_prof_word;
   logic                                                          full_strb;
@@ -222,7 +228,6 @@ module imf_regs
   logic                                                          park_load_d;
   logic                                                          seed_load_q;
   logic                                                          seed_load_d;
-  logic                                                          cal_stopped;
 
   // Control
   logic                                                          ctrl_write;
@@ -251,9 +256,6 @@ module imf_regs
 
   assign dec_prof = addr[5+:ProfileW];
   assign dec_prof_word = addr[2+:ProfWordW];
-
-  // Report stopped after divergence
-  assign cal_stopped = cal_status_i.stopped;
 
   // Decode the address
   always_comb begin
@@ -290,7 +292,7 @@ module imf_regs
         RegCalStatus: begin
           dec_rdata[0]   = cal_status_i.busy;
           dec_rdata[1]   = cal_status_i.prev_valid;
-          dec_rdata[2]   = cal_stopped;
+          dec_rdata[2]   = cal_status_i.stopped;
           dec_rdata[5:4] = cal_status_i.result;
         end
         RegCalRms:    dec_rdata[CalRmsW-1:0] = cal_status_i.rms;
@@ -350,11 +352,33 @@ module imf_regs
 
   assign reg_write = start && pwrite_i && !dec_err;
 
+  // Decode the register and profile writes from the address alone
+  // The full decode and its error check leave too little of the clock for the
+  // write enables, so each enable repeats the one refusal that can apply to it.
+  always_comb begin
+    for (int r = 0; r < NumRw; r++) begin
+      rw_write[r] = start && pwrite_i && (addr == rw_addr(rw_e'(r))) &&
+          !(rw_shadow(rw_e'(r)) && pending);
+    end
+  end
+
+  assign prof_write = start && pwrite_i && (addr[ApbAddrW-1:8] == WinProfShadow[ApbAddrW-1:8])
+                      && !pending;
+
+  // Decode the forwarded accesses from the address alone, for the same reason
+  assign tab_start = start && ((addr[ApbAddrW-1:11] == WinChirp[ApbAddrW-1:11])
+                               || (addr[ApbAddrW-1:12] == WinPcode[ApbAddrW-1:12]))
+                     && !(pwrite_i && (pending || !full_strb));
+  assign pd_start = start && (addr[ApbAddrW-1:14] == WinPd[ApbAddrW-1:14])
+                    && !(pwrite_i && !full_strb);
+  assign swap_mask_set = pwrite_i && pstrb_i[0] && (pwdata_i[NumProfiles-1:0] != '0);
+  assign swap_start = start && (addr == RegPdSwap) && swap_mask_set;
+
   // Write the plain registers
   always_comb begin
     rw_d = rw_q;
     for (int r = 0; r < NumRw; r++) begin
-      if (reg_write && dec_kind == AccReg && addr == rw_addr(rw_e'(r))) begin
+      if (rw_write[r]) begin
         rw_d[r] = merge(rw_q[r], pwdata_i, pstrb_i, rw_mask(rw_e'(r)));
       end
     end
@@ -376,7 +400,7 @@ module imf_regs
       prof_shadow_q <= '0;
       prof_active_q <= '0;
     end else begin
-      if (reg_write && dec_kind == AccProf) begin
+      if (prof_write) begin
         prof_shadow_q[dec_prof][dec_prof_word] <= merge(
             prof_shadow_q[dec_prof][dec_prof_word], pwdata_i, pstrb_i, prof_mask(dec_prof_word));
       end
@@ -467,34 +491,31 @@ module imf_regs
     pd_req_d    = pd_req_q;
     unique case (apb_state_q)
       ApbIdle: begin
-        if (access) begin
-          if (dec_err) begin
-            pready_d    = 1'b1;
-            pslverr_d   = 1'b1;
-            apb_state_d = ApbDone;
-          end else if (dec_kind == AccTab) begin
-            tab_req_d   = 1'b1;
-            apb_state_d = ApbTab;
-          end else if (dec_kind == AccPd) begin
-            pd_req_d.req       = 1'b1;
-            pd_req_d.op        = pwrite_i ? PdOpWrite : PdOpRead;
-            pd_req_d.bank      = addr[13];
-            pd_req_d.profile   = addr[12:10];
-            pd_req_d.index     = addr[9:2];
-            pd_req_d.wdata     = pwdata_i[PdW-1:0];
-            pd_req_d.swap_mask = '0;
-            apb_state_d        = ApbPd;
-          end else if (dec_kind == AccSwap && pwrite_i && pstrb_i[0]
-                       && pwdata_i[NumProfiles-1:0] != '0) begin
-            pd_req_d.req       = 1'b1;
-            pd_req_d.op        = PdOpSwap;
-            pd_req_d.swap_mask = pwdata_i[NumProfiles-1:0];
-            apb_state_d        = ApbPd;
-          end else begin
-            pready_d    = 1'b1;
-            prdata_d    = pwrite_i ? '0 : dec_rdata;
-            apb_state_d = ApbDone;
-          end
+        if (tab_start) begin
+          tab_req_d   = 1'b1;
+          apb_state_d = ApbTab;
+        end else if (pd_start) begin
+          pd_req_d.req       = 1'b1;
+          pd_req_d.op        = pwrite_i ? PdOpWrite : PdOpRead;
+          pd_req_d.bank      = addr[13];
+          pd_req_d.profile   = addr[12:10];
+          pd_req_d.index     = addr[9:2];
+          pd_req_d.wdata     = pwdata_i[PdW-1:0];
+          pd_req_d.swap_mask = '0;
+          apb_state_d        = ApbPd;
+        end else if (swap_start) begin
+          pd_req_d.req       = 1'b1;
+          pd_req_d.op        = PdOpSwap;
+          pd_req_d.swap_mask = pwdata_i[NumProfiles-1:0];
+          apb_state_d        = ApbPd;
+        end else if (access && dec_err) begin
+          pready_d    = 1'b1;
+          pslverr_d   = 1'b1;
+          apb_state_d = ApbDone;
+        end else if (access) begin
+          pready_d    = 1'b1;
+          prdata_d    = pwrite_i ? '0 : dec_rdata;
+          apb_state_d = ApbDone;
         end
       end
       ApbTab: begin
@@ -630,6 +651,17 @@ module imf_regs
   // Predistortion handshake
   `IMF_ASSERT(PdReqHeld_A, pd_req_o.req && !pd_rsp_i.ack |=> pd_req_o.req && $stable(pd_req_o))
   `IMF_ASSERT(PdAckWithReq_A, pd_rsp_i.ack |-> pd_req_o.req)
+
+  // Write decode against the full decode
+  for (genvar r = 0; r < NumRw; r++) begin : g_rw_check
+    localparam logic [ApbAddrW-1:0] RwAddr = rw_addr(rw_e'(r));
+    `IMF_ASSERT(RwWriteDecode_A, rw_write[r] == (reg_write && dec_kind == AccReg && addr == RwAddr))
+  end
+  `IMF_ASSERT(ProfWriteDecode_A, prof_write == (reg_write && dec_kind == AccProf))
+  `IMF_ASSERT(TabStartDecode_A, tab_start == (start && !dec_err && dec_kind == AccTab))
+  `IMF_ASSERT(PdStartDecode_A, pd_start == (start && !dec_err && dec_kind == AccPd))
+  `IMF_ASSERT(SwapStartDecode_A,
+              swap_start == (start && !dec_err && dec_kind == AccSwap && swap_mask_set))
 
   // Commit
   `IMF_ASSERT(NoShadowWriteWhilePending_A,

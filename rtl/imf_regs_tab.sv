@@ -271,8 +271,8 @@ module imf_regs_tab
 
   // Fetch handshake
   `IMF_ASSERT(FetchReqHeld_A, fetch_req_i && !fetch_rsp_o.ack |=> fetch_req_i)
-  `IMF_ASSERT(FetchReqStable_A, fetch_req_i && !fetch_rsp_o.ack |=> $stable(fetch_idx_i) && $stable
-                                (fetch_shadow_i))
+  `IMF_ASSERT(FetchReqStable_A, fetch_req_i && !fetch_rsp_o.ack |=> $stable({fetch_idx_i,
+                                                                             fetch_shadow_i}))
   `IMF_ASSERT(FetchAckWithReq_A, fetch_rsp_o.ack |-> fetch_req_i)
   `IMF_ASSERT(FetchLatency_A, fetch_chirp_rd |-> ##4 fetch_rsp_o.ack)
   `IMF_ASSERT(FetchAckPulse_A, fetch_rsp_o.ack |=> !fetch_rsp_o.ack)
@@ -288,8 +288,8 @@ module imf_regs_tab
   // Bus handshake
   `IMF_ASSERT(BusReqHeld_A, bus_req_i && !bus_done_o |=> bus_req_i)
   `IMF_ASSERT(BusDoneWithReq_A, bus_done_o |-> bus_req_i)
-  `IMF_ASSERT(BusReqStable_A, bus_req_i && !bus_done_o |=> $stable(bus_write_i) && $stable
-                              (bus_pcode_i) && $stable(bus_entry_i) && $stable(bus_word_i))
+  `IMF_ASSERT(BusReqStable_A, bus_req_i && !bus_done_o |=> $stable({bus_write_i, bus_pcode_i,
+                                                                    bus_entry_i, bus_word_i}))
   `IMF_ASSERT_KNOWN(FetchAckKnown_A, fetch_rsp_o.ack)
 
 endmodule

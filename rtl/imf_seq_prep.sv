@@ -83,7 +83,6 @@ module imf_seq_prep
   logic                         prep_adc_en_q;
   logic         [    NumTx-1:0] prep_tx_mask_q;
 
-
   // Select the profile of the prefetched entry
   assign prof_sel = prof_i[entry_i.profile];
 
@@ -238,7 +237,6 @@ module imf_seq_prep
     end
   end
 
-
   // Wait for the pipeline to reflect a new entry or profile set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,6 +248,7 @@ module imf_seq_prep
     end
   end
 
+  // Drive the outputs
   assign ready_o = prep_cnt_q == PrepCntW'(PrepDepth);
   assign profile_o = prep_profile_q;
   assign k_first_o = prep_k_first_q;

@@ -7,22 +7,36 @@ import re
 import sys
 from collections import defaultdict
 
+# Point types of the simulator's data file that the build produces
+POINT_TYPES = ("line", "branch", "user")
 KINDS = ("line", "branch", "cover")
+KIND_OF_TYPE = {"line": "line", "branch": "branch", "user": "cover"}
+LIST_LIMIT = 200
+
+
+class DataError(Exception):
+    pass
 
 
 def read_points(path):
     """Yield (fields, count) of each point of a merged coverage data file."""
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, errors="replace") as handle:
-        for raw in handle:
-            match = pattern.match(raw.rstrip("\n"))
-            if not match:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if not text or text.startswith("#"):
                 continue
+            match = pattern.match(text)
+            if not match:
+                raise DataError(f"{path}:{number}: unreadable line")
             fields = {}
             for item in match.group(1).split("\x01"):
                 key, _, value = item.partition("\x02")
                 if key:
                     fields[key] = value
+            for key in ("f", "l", "t"):
+                if key not in fields:
+                    raise DataError(f"{path}:{number}: point without '{key}'")
             yield fields, int(match.group(2))
 
 
@@ -65,6 +79,22 @@ def read_exclusions(path):
     return rows, errors
 
 
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def figure(label, hit, total):
+    return (f"{label:<26} {percent(hit, total):5.1f}% "
+            f"({hit} of {total})")
+
+
+def print_missed(label, items):
+    for item in items[:LIST_LIMIT]:
+        print(f"missed {label}: {item}")
+    if len(items) > LIST_LIMIT:
+        print(f"missed {label}: {len(items) - LIST_LIMIT} more")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check RTL coverage")
     parser.add_argument("--root", required=True)
@@ -74,28 +104,42 @@ def main():
                         help="lcov file, checked to exist")
     parser.add_argument("--exclude", default="")
     parser.add_argument("--include", default="rtl/",
-                        help="only files below this folder count")
+                        help="folder whose lines and branches count")
+    parser.add_argument("--plan", action="append", default=[],
+                        help="folder of test-plan cover points, repeatable "
+                             "(dv/tests/ and dv/tb/ when none is given)")
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
+    plan_dirs = args.plan or ["dv/tests/", "dv/tb/"]
 
     if not os.path.isfile(args.dat):
-        print(f"coverage: no data file {args.dat}")
+        print(f"coverage: FAILED, no data file {args.dat}")
+        return 1
+    if args.info and not os.path.isfile(args.info):
+        print(f"coverage: FAILED, no lcov file {args.info}")
         return 1
     exclusions, errors = read_exclusions(args.exclude)
     for error in errors:
         print(f"coverage: {error}")
     if errors:
+        print("coverage: FAILED, exclusion file refused")
         return 1
 
-    include = os.path.join(os.path.realpath(args.root), args.include)
+    root = os.path.realpath(args.root)
+    include = os.path.join(root, args.include)
+    plans = [os.path.join(root, folder) for folder in plan_dirs]
     sources = {}
 
     def text_of(path, line):
         if path not in sources:
+            if not os.path.isfile(path):
+                raise DataError(f"source {path} of the data is missing")
             with open(path, errors="replace") as handle:
                 sources[path] = handle.read().splitlines()
         lines = sources[path]
-        return lines[line - 1] if 0 < line <= len(lines) else ""
+        if not 0 < line <= len(lines):
+            raise DataError(f"{path} has no line {line}, the data is stale")
+        return lines[line - 1]
 
     def excluded(kind, relative, text):
         for row in exclusions:
@@ -106,82 +150,147 @@ def main():
                 return True
         return False
 
-    # Gather points of rtl/, merged over instances
+    # Sort the points by type and folder, merged over instances
+    print(f"coverage: reading {args.dat}")
     lines = defaultdict(int)
     branches = defaultdict(int)
-    covers = defaultdict(int)
-    for fields, count in read_points(args.dat):
-        path = os.path.realpath(os.path.join(args.root, fields.get("f", "")))
-        if not path.startswith(include):
-            continue
-        relative = os.path.relpath(path, args.root)
-        line = int(fields.get("l", "0"))
-        kind = fields.get("t", "")
-        if kind == "line":
-            for number in line_set(fields.get("S"), line):
-                lines[(relative, number, path)] += count
-            if fields.get("o", "block") != "block":
-                key = (relative, line, fields.get("o"), fields.get("S"), path)
+    rtl_covers = defaultdict(int)
+    plan_covers = defaultdict(int)
+    type_counts = defaultdict(int)
+    other_covers = 0
+    try:
+        for fields, count in read_points(args.dat):
+            kind = fields["t"]
+            type_counts[kind] += 1
+            if kind not in POINT_TYPES:
+                raise DataError(f"point of unknown type '{kind}' at "
+                                f"{fields['f']}:{fields['l']}")
+            path = os.path.realpath(os.path.join(root, fields["f"]))
+            relative = os.path.relpath(path, root)
+            line = int(fields["l"])
+            threshold = int(fields.get("s") or 1)
+            if kind == "user":
+                key = (relative, line, fields.get("o", ""), path, threshold)
+                if path.startswith(include):
+                    rtl_covers[key] += count
+                elif any(path.startswith(plan) for plan in plans):
+                    plan_covers[key] += count
+                else:
+                    other_covers += 1
+                continue
+            if not path.startswith(include):
+                continue
+            if kind == "line":
+                for number in line_set(fields.get("S"), line):
+                    lines[(relative, number, path)] += count
+            else:
+                key = (relative, line, fields.get("n", "0"),
+                       fields.get("o", ""), path, threshold)
                 branches[key] += count
-        elif kind != "toggle":
-            name = fields.get("o", "") or fields.get("page", "")
-            covers[(relative, line, name, path)] += count
+    except (DataError, OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        print("coverage: FAILED, the data could not be read")
+        return 1
+    print("coverage: points by type: " + ", ".join(
+        f"{kind} {type_counts[kind]}" for kind in sorted(type_counts)))
+    if other_covers:
+        print(f"coverage: {other_covers} cover point(s) outside "
+              f"{args.include} and the test plan are not counted")
 
-    # Drop excluded points
-    line_total = line_hit = branch_total = branch_hit = 0
-    missed_lines, missed_branches, missed_covers = [], [], []
-    for (relative, number, path), count in sorted(lines.items()):
-        if excluded("line", relative, text_of(path, number)):
-            continue
-        line_total += 1
-        line_hit += count > 0
-        if not count:
-            missed_lines.append(f"{relative}:{number}")
-    for (relative, number, arm, _, path), count in sorted(
-            branches.items(), key=lambda item: item[0][:3]):
-        if excluded("branch", relative, text_of(path, number)):
-            continue
-        branch_total += 1
-        branch_hit += count > 0
-        if not count:
-            missed_branches.append(f"{relative}:{number} {arm}")
-    cover_total = 0
-    for (relative, number, name, path), count in sorted(covers.items()):
-        if excluded("cover", relative, text_of(path, number)):
-            continue
-        cover_total += 1
-        if not count:
-            missed_covers.append(f"{relative}:{number} {name}")
+    # Drop excluded points and count the rest
+    try:
+        line_hit = line_total = 0
+        missed_lines = []
+        per_file = defaultdict(lambda: [0, 0, 0, 0])
+        for (relative, number, path), count in sorted(lines.items()):
+            if excluded("line", relative, text_of(path, number)):
+                continue
+            line_total += 1
+            line_hit += count > 0
+            per_file[relative][0] += count > 0
+            per_file[relative][1] += 1
+            if not count:
+                missed_lines.append(f"{relative}:{number}")
+
+        branch_hit = branch_total = 0
+        missed_branches = []
+        for key, count in sorted(branches.items(),
+                                 key=lambda item: item[0][:4]):
+            relative, number, column, arm, path, threshold = key
+            if excluded("branch", relative, text_of(path, number)):
+                continue
+            branch_total += 1
+            branch_hit += count >= threshold
+            per_file[relative][2] += count >= threshold
+            per_file[relative][3] += 1
+            if count < threshold:
+                missed_branches.append(f"{relative}:{number}:{column} {arm}")
+
+        cover_figures = {}
+        for label, covers in (("rtl", rtl_covers), ("plan", plan_covers)):
+            hit, missed, listed = 0, [], []
+            for key, count in sorted(covers.items()):
+                relative, number, name, path, threshold = key
+                if excluded("cover", relative, text_of(path, number)):
+                    continue
+                hit += count >= threshold
+                listed.append(f"{relative}:{number} {name} {count}")
+                if count < threshold:
+                    missed.append(f"{relative}:{number} {name}")
+            cover_figures[label] = (hit, len(listed), missed, listed)
+    except (DataError, OSError) as error:
+        print(f"coverage: {error}")
+        print("coverage: FAILED, a source line could not be read")
+        return 1
 
     # Report
-    for label, items in (("line", missed_lines), ("branch", missed_branches),
-                         ("cover point", missed_covers)):
-        for item in items[:200]:
-            print(f"missed {label}: {item}")
-        if len(items) > 200:
-            print(f"missed {label}: {len(items) - 200} more")
+    print(f"coverage: {'file':<28} {'lines':>15} {'branches':>15}")
+    for relative in sorted(per_file):
+        lh, lt, bh, bt = per_file[relative]
+        branch_text = f"{bh}/{bt}" if bt else "-"
+        print(f"coverage: {relative:<28} {f'{lh}/{lt}':>15} "
+              f"{branch_text:>15}")
+    for label, key in (("rtl cover point", "rtl"),
+                       ("test-plan cover point", "plan")):
+        for item in cover_figures[key][3]:
+            print(f"{label}: {item}")
+    print_missed("line", missed_lines)
+    print_missed("branch", missed_branches)
+    print_missed("rtl cover point", cover_figures["rtl"][2])
+    print_missed("test-plan cover point", cover_figures["plan"][2])
     for row in exclusions:
         print(f"excluded {row['used']} point(s) by {row['where']}: "
               f"{row['reason']}")
         if not row["used"]:
             print(f"coverage: exclusion {row['where']} matched nothing")
-    if args.info and not os.path.isfile(args.info):
-        print(f"coverage: no lcov file {args.info}")
-        return 1
+
+    failures = []
     if not line_total or not branch_total:
-        print("coverage: no line or branch point of rtl/ in the data")
-        return 1
-    line_pct = 100.0 * line_hit / line_total
-    branch_pct = 100.0 * branch_hit / branch_total
-    print(f"line coverage:   {line_pct:5.1f}% ({line_hit} of {line_total})")
-    print(f"branch coverage: {branch_pct:5.1f}% ({branch_hit} of "
-          f"{branch_total})")
-    print(f"cover points:    {cover_total - len(missed_covers)} of "
-          f"{cover_total} hit")
-    failed = line_pct < args.min or branch_pct < args.min or missed_covers
-    print(f"coverage: {'FAILED' if failed else 'passed'} against "
-          f"{args.min:g}% and every cover point")
-    return 1 if failed else 0
+        failures.append(f"no line or branch point of {args.include} in the "
+                        f"data")
+    if not cover_figures["plan"][1]:
+        failures.append("no test-plan cover point in the data")
+    rtl_hit, rtl_total, rtl_missed, _ = cover_figures["rtl"]
+    plan_hit, plan_total, plan_missed, _ = cover_figures["plan"]
+    print(figure(f"lines of {args.include}:", line_hit, line_total))
+    print(figure(f"branches of {args.include}:", branch_hit, branch_total))
+    print(figure(f"cover points of {args.include}:", rtl_hit, rtl_total))
+    print(figure("test-plan cover points:", plan_hit, plan_total))
+    if line_total and percent(line_hit, line_total) < args.min:
+        failures.append(f"lines below {args.min:g}%")
+    if branch_total and percent(branch_hit, branch_total) < args.min:
+        failures.append(f"branches below {args.min:g}%")
+    if rtl_missed:
+        failures.append(f"{len(rtl_missed)} cover point(s) of "
+                        f"{args.include} missed")
+    if plan_missed:
+        failures.append(f"{len(plan_missed)} test-plan cover point(s) "
+                        f"missed")
+    for failure in failures:
+        print(f"coverage: {failure}")
+    print(f"coverage: {'FAILED' if failures else 'passed'} against "
+          f"{args.min:g}% of lines and branches and every cover point")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
