@@ -18,9 +18,12 @@ Structure
    * - Module
      - Contents
    * - ``imf_regs``
-     - address decode, the bus state machine, all registers, the shadow and
-       active profiles and frame settings, commit and arm control, sticky
-       flags and the interrupt, the forwarding of predistortion accesses
+     - address decode, the bus state machine, the plain registers, the shadow
+       and active profiles, the shadow frame settings, the load pulses and the
+       forwarding of table and predistortion accesses
+   * - ``imf_regs_ctrl``
+     - ``CTRL``, the commit lock, arm and its deferral to the apply, the
+       active frame settings, the sticky flags and the interrupt
    * - ``imf_regs_tab``
      - the two chirp RAMs (256 x 35), the two phase-code RAMs (256 x 128),
        their staging registers, the role bit and the sequencer's fetch port
@@ -71,6 +74,12 @@ strobes and the commit lock, before anything changes. A table write with
 covers the staging words as well. A predistortion access ends with the error
 that ``pd_rsp_i`` returns. A write to ``PD_SWAP`` whose byte 0 is not strobed,
 or whose mask is zero, completes without a request.
+
+The write enables of the plain registers and the profiles, and the start of a
+table, predistortion or swap request, are decoded from the address directly.
+Each repeats the one error check that can apply to it, because the path
+through the full decode and its error logic does not fit in the clock.
+Assertions compare every one of them with the full decode.
 
 Table RAMs and the fetch
 ------------------------
@@ -190,9 +199,8 @@ Values passed on
      - held from the decode until ``pd_rsp_i.ack``, with bank, profile and
        index from address bits 13, 12:10 and 9:2
 
-``CAL_STATUS`` bit 2, stopped after divergence, is derived here from the
-calibration status. It reads 1 while calibration is enabled, not busy and its
-last result is *diverged*.
+``CAL_STATUS`` bit 2, stopped after divergence, is the stopped state that the
+calibration engine reports in its status.
 
 RAM wrapper
 -----------
@@ -226,7 +234,9 @@ defined, for synthesis only, it maps to a macro of the platform.
 Any other shape stops elaboration with a fatal message. The macro output is
 not held after a write or an idle clock, so the macro branch keeps a copy of
 the last read word and a flag that selects it. That costs ``Width`` flops per
-RAM.
+RAM. The flag is control state and is cleared by ``rst_ni``, so after a reset
+``rdata_o`` shows the copy until the first read. The copy itself is not reset,
+and like the RAM contents it is undefined until a word has been read.
 
 Assertions
 ----------
@@ -250,9 +260,13 @@ Assertions
        a clock in which the fetch reads it, no write to an active RAM
    * - commit
      - apply only while pending, no shadow write while pending, ``arm`` only
-       with a valid configuration
+       with a valid configuration, an arm deferred to the apply only while a
+       commit is pending
+   * - write decode
+     - each direct register and profile write enable, and each direct start of
+       a table, predistortion or swap request, equal to the full decode
    * - predistortion
      - request held and stable until ``ack``, ``ack`` only with a request
    * - RAM wrapper
      - address and write enable known, address in range, when ``req_i`` is
-       high
+       high and ``rst_ni`` is released

@@ -65,8 +65,15 @@ Preparation and prefetch
 One clock after a chirp starts, the sequencer works out the next entry index
 and loop, and requests that entry from the register file. For a frame's last
 chirp the next entry is the frame's first entry, which serves both as the
-return target of that chirp and as the first chirp of the next frame. After
-reset, the first entry is fetched before any sync can be accepted.
+return target of that chirp and as the first chirp of the next frame.
+
+The sequencer holds no entry after reset. The first commit brings the first
+entry from the shadow tables (see `Commit sequence`_), and ``arm_i`` cannot
+be set before that commit is applied, so no frame can start without an entry.
+From then on the entry is only given up at a chirp start, and the fetch that
+follows returns within a few clocks, long before the shortest chirp ends. The
+entry is therefore always valid when a frame is accepted, which an assertion
+checks.
 
 The preparation pipeline takes four clocks from a new entry or a new profile
 set:
