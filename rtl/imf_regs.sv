@@ -208,6 +208,12 @@ module imf_regs
   logic           [   ApbDataW-1:0]                              dec_rdata;
   logic                                                          dec_err;
   logic                                                          reg_write;
+  logic           [      NumRw-1:0]                              rw_write;
+  logic                                                          prof_write;
+  logic                                                          tab_start;
+  logic                                                          pd_start;
+  logic                                                          swap_start;
+  logic                                                          swap_mask_set;
   logic           [   ProfileW-1:0]                              dec_prof;
   logic           [  ProfWordW-1:0]                              dec_prof_word;
   logic                                                          full_strb;
@@ -217,30 +223,20 @@ module imf_regs
   logic           [      NumRw-1:0][ ApbDataW-1:0]               rw_d;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_shadow_q;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_active_q;
-  imf_frame_cfg_t                                                frame_cfg_q;
   imf_frame_cfg_t                                                frame_cfg_shadow;
-  logic                                                          arm_q;
-  logic                                                          arm_d;
-  logic                                                          arm_defer_q;
-  logic                                                          arm_defer_d;
-  logic                                                          sync_src_q;
-  logic                                                          sync_src_d;
-  logic                                                          pending_q;
-  logic                                                          pending_d;
-  logic                                                          config_valid_q;
-  logic                                                          trigger_q;
-  logic                                                          trigger_d;
   logic                                                          park_load_q;
   logic                                                          park_load_d;
   logic                                                          seed_load_q;
   logic                                                          seed_load_d;
-  logic                                                          arm_refused;
-  logic                                                          frame_bad;
-  logic                                                          flag_config_q;
-  logic           [   NumFlags-1:0]                              flags_q;
+
+  // Control
+  logic                                                          ctrl_write;
+  logic                                                          arm;
+  logic                                                          sync_src;
+  logic                                                          pending;
+  logic                                                          config_valid;
+  logic           [   NumFlags-1:0]                              flags;
   logic           [   NumFlags-1:0]                              flags_clear;
-  logic                                                          irq_q;
-  logic                                                          cal_stopped;
 
   // Forwarded accesses
   logic                                                          tab_req_q;
@@ -261,9 +257,6 @@ module imf_regs
   assign dec_prof = addr[5+:ProfileW];
   assign dec_prof_word = addr[2+:ProfWordW];
 
-  // Report stopped after divergence
-  assign cal_stopped = cal_status_i.stopped;
-
   // Decode the address
   always_comb begin
     dec_kind   = AccNone;
@@ -277,29 +270,29 @@ module imf_regs
         RegId:        dec_rdata = IdValue;
         RegCtrl: begin
           dec_ro       = 1'b0;
-          dec_rdata[0] = arm_q;
-          dec_rdata[1] = sync_src_q;
-          dec_rdata[2] = pending_q;
+          dec_rdata[0] = arm;
+          dec_rdata[1] = sync_src;
+          dec_rdata[2] = pending;
         end
         RegStatus: begin
           dec_rdata[0] = seq_status_i.armed;
           dec_rdata[1] = seq_status_i.waiting;
           dec_rdata[2] = seq_status_i.lead_running;
           dec_rdata[3] = seq_status_i.out_running;
-          dec_rdata[4] = pending_q;
-          dec_rdata[5] = config_valid_q;
+          dec_rdata[4] = pending;
+          dec_rdata[5] = config_valid;
           dec_rdata[6] = cal_status_i.busy;
         end
         RegFlags: begin
           dec_ro                  = 1'b0;
-          dec_rdata[NumFlags-1:0] = flags_q;
+          dec_rdata[NumFlags-1:0] = flags;
         end
         RegFrameCtr:  dec_rdata = frame_ctr_i;
         RegChirpCtr:  dec_rdata = chirp_ctr_i;
         RegCalStatus: begin
           dec_rdata[0]   = cal_status_i.busy;
           dec_rdata[1]   = cal_status_i.prev_valid;
-          dec_rdata[2]   = cal_stopped;
+          dec_rdata[2]   = cal_status_i.stopped;
           dec_rdata[5:4] = cal_status_i.result;
         end
         RegCalRms:    dec_rdata[CalRmsW-1:0] = cal_status_i.rms;
@@ -349,7 +342,7 @@ module imf_regs
     end else if (pwrite_i) begin
       if (dec_ro) begin
         dec_err = 1'b1;
-      end else if (dec_shadow && pending_q) begin
+      end else if (dec_shadow && pending) begin
         dec_err = 1'b1;
       end else if ((dec_kind == AccTab || dec_kind == AccPd) && !full_strb) begin
         dec_err = 1'b1;
@@ -359,11 +352,33 @@ module imf_regs
 
   assign reg_write = start && pwrite_i && !dec_err;
 
+  // Decode the register and profile writes from the address alone
+  // The full decode and its error check leave too little of the clock for the
+  // write enables, so each enable repeats the one refusal that can apply to it.
+  always_comb begin
+    for (int r = 0; r < NumRw; r++) begin
+      rw_write[r] = start && pwrite_i && (addr == rw_addr(rw_e'(r))) &&
+          !(rw_shadow(rw_e'(r)) && pending);
+    end
+  end
+
+  assign prof_write = start && pwrite_i && (addr[ApbAddrW-1:8] == WinProfShadow[ApbAddrW-1:8])
+                      && !pending;
+
+  // Decode the forwarded accesses from the address alone, for the same reason
+  assign tab_start = start && ((addr[ApbAddrW-1:11] == WinChirp[ApbAddrW-1:11])
+                               || (addr[ApbAddrW-1:12] == WinPcode[ApbAddrW-1:12]))
+                     && !(pwrite_i && (pending || !full_strb));
+  assign pd_start = start && (addr[ApbAddrW-1:14] == WinPd[ApbAddrW-1:14])
+                    && !(pwrite_i && !full_strb);
+  assign swap_mask_set = pwrite_i && pstrb_i[0] && (pwdata_i[NumProfiles-1:0] != '0);
+  assign swap_start = start && (addr == RegPdSwap) && swap_mask_set;
+
   // Write the plain registers
   always_comb begin
     rw_d = rw_q;
     for (int r = 0; r < NumRw; r++) begin
-      if (reg_write && dec_kind == AccReg && addr == rw_addr(rw_e'(r))) begin
+      if (rw_write[r]) begin
         rw_d[r] = merge(rw_q[r], pwdata_i, pstrb_i, rw_mask(rw_e'(r)));
       end
     end
@@ -385,7 +400,7 @@ module imf_regs
       prof_shadow_q <= '0;
       prof_active_q <= '0;
     end else begin
-      if (reg_write && dec_kind == AccProf) begin
+      if (prof_write) begin
         prof_shadow_q[dec_prof][dec_prof_word] <= merge(
             prof_shadow_q[dec_prof][dec_prof_word], pwdata_i, pstrb_i, prof_mask(dec_prof_word));
       end
@@ -421,95 +436,6 @@ module imf_regs
     frame_cfg_shadow.advance = rw_q[RwCalAdvance][AdvanceW-1:0];
   end
 
-  assign frame_bad = (frame_cfg_shadow.last < frame_cfg_shadow.first)
-                     || (frame_cfg_shadow.loops == '0);
-
-  // Copy the frame settings at commit as they will run
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_cfg_q       <= '0;
-      frame_cfg_q.loops <= LoopW'(1);
-      frame_cfg_q.count <= LoopW'(1);
-    end else if (commit_apply_i) begin
-      frame_cfg_q <= frame_cfg_shadow;
-      if (frame_cfg_shadow.last < frame_cfg_shadow.first) begin
-        frame_cfg_q.last <= frame_cfg_shadow.first;
-      end
-      if (frame_cfg_shadow.loops == '0) begin
-        frame_cfg_q.loops <= LoopW'(1);
-      end
-    end
-  end
-
-  // Control register and commit
-  always_comb begin
-    arm_d       = arm_q;
-    arm_defer_d = arm_defer_q;
-    sync_src_d  = sync_src_q;
-    pending_d   = pending_q;
-    trigger_d   = 1'b0;
-    arm_refused = 1'b0;
-
-    // Clear arm at the end of the last frame
-    if (arm_clear_i) begin
-      arm_d = 1'b0;
-    end
-
-    // Apply the commit and a deferred arm
-    if (commit_apply_i) begin
-      pending_d   = 1'b0;
-      arm_defer_d = 1'b0;
-      if (arm_defer_q) begin
-        arm_d = 1'b1;
-      end
-    end
-
-    // Take a CTRL write
-    // A commit written while one is pending merges with it, so that a second
-    // apply cannot swap the table RAMs back.
-    if (reg_write && addr == RegCtrl && pstrb_i[0]) begin
-      sync_src_d = pwdata_i[1];
-      trigger_d  = pwdata_i[3];
-      if (pwdata_i[2] && !pending_q) begin
-        pending_d = 1'b1;
-      end
-      if (!pwdata_i[0]) begin
-        arm_d       = 1'b0;
-        arm_defer_d = 1'b0;
-      end else if (pwdata_i[2] && commit_apply_i) begin
-        arm_d = 1'b1;
-      end else if (pwdata_i[2]) begin
-        arm_defer_d = 1'b1;
-      end else if (config_valid_q) begin
-        arm_d = 1'b1;
-      end else begin
-        arm_refused = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q          <= 1'b0;
-      arm_defer_q    <= 1'b0;
-      sync_src_q     <= 1'b0;
-      pending_q      <= 1'b0;
-      config_valid_q <= 1'b0;
-      trigger_q      <= 1'b0;
-      flag_config_q  <= 1'b0;
-    end else begin
-      arm_q         <= arm_d;
-      arm_defer_q   <= arm_defer_d;
-      sync_src_q    <= sync_src_d;
-      pending_q     <= pending_d;
-      trigger_q     <= trigger_d;
-      flag_config_q <= arm_refused || (commit_apply_i && frame_bad);
-      if (commit_apply_i) begin
-        config_valid_q <= 1'b1;
-      end
-    end
-  end
-
   // Pulse the loads on a write to PARK or MASH_SEED
   assign park_load_d = reg_write && addr == RegPark && |pstrb_i;
   assign seed_load_d = reg_write && addr == RegMashSeed && |pstrb_i;
@@ -524,21 +450,36 @@ module imf_regs
     end
   end
 
-  // Keep the sticky flags
-  // A flag set in the clock of a clearing write stays set.
+  // Commit, arm and flags
+  assign ctrl_write = reg_write && addr == RegCtrl && pstrb_i[0];
   assign flags_clear = (reg_write && addr == RegFlags)
                        ? (pwdata_i[NumFlags-1:0] & {NumFlags{pstrb_i[0]}})
                        : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flags_q <= '0;
-      irq_q   <= 1'b0;
-    end else begin
-      flags_q <= (flags_q & ~flags_clear) | flag_set_i;
-      irq_q   <= |(flags_q & rw_q[RwIrqEn][NumFlags-1:0]);
-    end
-  end
+  imf_regs_ctrl u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_write_i   (ctrl_write),
+      .ctrl_arm_i     (pwdata_i[0]),
+      .ctrl_sync_src_i(pwdata_i[1]),
+      .ctrl_commit_i  (pwdata_i[2]),
+      .ctrl_trigger_i (pwdata_i[3]),
+      .frame_shadow_i (frame_cfg_shadow),
+      .commit_apply_i (commit_apply_i),
+      .arm_clear_i    (arm_clear_i),
+      .frame_cfg_o    (frame_cfg_o),
+      .pending_o      (pending),
+      .config_valid_o (config_valid),
+      .arm_o          (arm),
+      .sync_src_o     (sync_src),
+      .trigger_o      (trigger_o),
+      .flag_set_i     (flag_set_i),
+      .flags_clear_i  (flags_clear),
+      .irq_en_i       (rw_q[RwIrqEn][NumFlags-1:0]),
+      .flags_o        (flags),
+      .flag_config_o  (flag_config_o),
+      .irq_o          (irq_o)
+  );
 
   // Step the bus transfer
   always_comb begin
@@ -550,34 +491,31 @@ module imf_regs
     pd_req_d    = pd_req_q;
     unique case (apb_state_q)
       ApbIdle: begin
-        if (access) begin
-          if (dec_err) begin
-            pready_d    = 1'b1;
-            pslverr_d   = 1'b1;
-            apb_state_d = ApbDone;
-          end else if (dec_kind == AccTab) begin
-            tab_req_d   = 1'b1;
-            apb_state_d = ApbTab;
-          end else if (dec_kind == AccPd) begin
-            pd_req_d.req       = 1'b1;
-            pd_req_d.op        = pwrite_i ? PdOpWrite : PdOpRead;
-            pd_req_d.bank      = addr[13];
-            pd_req_d.profile   = addr[12:10];
-            pd_req_d.index     = addr[9:2];
-            pd_req_d.wdata     = pwdata_i[PdW-1:0];
-            pd_req_d.swap_mask = '0;
-            apb_state_d        = ApbPd;
-          end else if (dec_kind == AccSwap && pwrite_i && pstrb_i[0]
-                       && pwdata_i[NumProfiles-1:0] != '0) begin
-            pd_req_d.req       = 1'b1;
-            pd_req_d.op        = PdOpSwap;
-            pd_req_d.swap_mask = pwdata_i[NumProfiles-1:0];
-            apb_state_d        = ApbPd;
-          end else begin
-            pready_d    = 1'b1;
-            prdata_d    = pwrite_i ? '0 : dec_rdata;
-            apb_state_d = ApbDone;
-          end
+        if (tab_start) begin
+          tab_req_d   = 1'b1;
+          apb_state_d = ApbTab;
+        end else if (pd_start) begin
+          pd_req_d.req       = 1'b1;
+          pd_req_d.op        = pwrite_i ? PdOpWrite : PdOpRead;
+          pd_req_d.bank      = addr[13];
+          pd_req_d.profile   = addr[12:10];
+          pd_req_d.index     = addr[9:2];
+          pd_req_d.wdata     = pwdata_i[PdW-1:0];
+          pd_req_d.swap_mask = '0;
+          apb_state_d        = ApbPd;
+        end else if (swap_start) begin
+          pd_req_d.req       = 1'b1;
+          pd_req_d.op        = PdOpSwap;
+          pd_req_d.swap_mask = pwdata_i[NumProfiles-1:0];
+          apb_state_d        = ApbPd;
+        end else if (access && dec_err) begin
+          pready_d    = 1'b1;
+          pslverr_d   = 1'b1;
+          apb_state_d = ApbDone;
+        end else if (access) begin
+          pready_d    = 1'b1;
+          prdata_d    = pwrite_i ? '0 : dec_rdata;
+          apb_state_d = ApbDone;
         end
       end
       ApbTab: begin
@@ -650,18 +588,14 @@ module imf_regs
   assign prdata_o         = prdata_q;
   assign pready_o         = pready_q;
   assign pslverr_o        = pslverr_q;
-  assign frame_cfg_o      = frame_cfg_q;
   assign shadow_first_o   = frame_cfg_shadow.first;
-  assign arm_o            = arm_q;
-  assign sync_src_o       = sync_src_q;
-  assign trigger_o        = trigger_q;
-  assign commit_pending_o = pending_q;
+  assign arm_o            = arm;
+  assign sync_src_o       = sync_src;
+  assign commit_pending_o = pending;
   assign park_o           = rw_q[RwPark][StartW-1:0];
   assign park_load_o      = park_load_q;
   assign seed_load_o      = seed_load_q;
   assign pd_req_o         = pd_req_q;
-  assign flag_config_o    = flag_config_q;
-  assign irq_o            = irq_q;
 
   // Modulator settings, a zero seed taken as one
   always_comb begin
@@ -718,11 +652,19 @@ module imf_regs
   `IMF_ASSERT(PdReqHeld_A, pd_req_o.req && !pd_rsp_i.ack |=> pd_req_o.req && $stable(pd_req_o))
   `IMF_ASSERT(PdAckWithReq_A, pd_rsp_i.ack |-> pd_req_o.req)
 
+  // Write decode against the full decode
+  for (genvar r = 0; r < NumRw; r++) begin : g_rw_check
+    localparam logic [ApbAddrW-1:0] RwAddr = rw_addr(rw_e'(r));
+    `IMF_ASSERT(RwWriteDecode_A, rw_write[r] == (reg_write && dec_kind == AccReg && addr == RwAddr))
+  end
+  `IMF_ASSERT(ProfWriteDecode_A, prof_write == (reg_write && dec_kind == AccProf))
+  `IMF_ASSERT(TabStartDecode_A, tab_start == (start && !dec_err && dec_kind == AccTab))
+  `IMF_ASSERT(PdStartDecode_A, pd_start == (start && !dec_err && dec_kind == AccPd))
+  `IMF_ASSERT(SwapStartDecode_A,
+              swap_start == (start && !dec_err && dec_kind == AccSwap && swap_mask_set))
+
   // Commit
-  `IMF_ASSERT(ApplyWhilePending_A, commit_apply_i |-> pending_q)
   `IMF_ASSERT(NoShadowWriteWhilePending_A,
-              pending_q |-> !(reg_write && dec_shadow) && !(tab_req_q && pwrite_i))
-  `IMF_ASSERT(ArmOnlyWhenValid_A, arm_o |-> config_valid_q)
-  `IMF_ASSERT(TriggerPulse_A, trigger_o |=> !trigger_o)
+              pending |-> !(reg_write && dec_shadow) && !(tab_req_q && pwrite_i))
 
 endmodule
