@@ -1,25 +1,5 @@
 // PLL plant model
 
-// A discrete-time third-order PLL updated once per PFD cycle. The divider
-// counts div_mod_i VCO cycles per PFD cycle, the phase error integrates the
-// difference between those counts and the VCO cycles actually seen, and a
-// two-pole loop filter with finite DC gain drives a quadratic VCO.
-//
-// Loop settings (defaults)
-//
-//   reference after doubling     160 MHz PFD, 480 MHz clock
-//   VCO band                     19.0 GHz at v = 0 to 20.25 GHz at v = 1
-//   VCO gain                     1.667 GHz/V at 19.0 GHz, 0.833 GHz/V at 20.25 GHz
-//   loop gain                    1 MHz at band centre (1.33 MHz at 19.0 GHz)
-//   filter poles                 two real poles at twice the loop gain
-//   RF                           four times the VCO
-//
-// The loop filter has finite DC gain, so a frequency ramp R is tracked with
-// a lag R / K that follows the VCO gain. On the recipe's ramp (76.0 GHz,
-// 60 MHz/us at RF, 40 us) this gives an uncorrected RF error of about
-// -7.9 MHz mean and 7.96 MHz rms over ramp cycles 320 to 6079, with a
-// modulator noise floor of about 55 kHz rms. The bench measures both figures
-// again on every linearity run.
 module imf_pll_model #(
   parameter real RefHz = 160.0e6,
   parameter real ClkHz = 480.0e6,
@@ -27,6 +7,8 @@ module imf_pll_model #(
   parameter real VcoHighHz = 20.25e9,
   parameter real LoopHz = 1.0e6,
   parameter real PoleRatio = 2.0,
+  parameter real ZeroRatio = 4.0,
+  parameter int unsigned LoopType = 1,
   parameter real ParkN = 118.75,
   parameter int unsigned RfMultiplier = 4
 ) (
@@ -47,15 +29,37 @@ module imf_pll_model #(
   localparam real Beta = -Alpha / 4.0;
   localparam real KvCentre = Alpha + Beta;
   localparam real PdGain = 2.0 * Pi * LoopHz / KvCentre;
+
+  // Type 1: two real poles at PoleRatio times the loop gain
   localparam real PoleCoef = 1.0 - $exp(-2.0 * Pi * LoopHz * PoleRatio * PfdPeriod);
 
+  // Type 2: integrator with its zero and one pole, at the loop gain divided and multiplied by
+  // ZeroRatio, for a phase margin of about 60 degrees at the band centre
+  localparam real IntCoef = PdGain * 2.0 * Pi * LoopHz / ZeroRatio * PfdPeriod;
+  localparam real HighPoleCoef = 1.0 - $exp(-2.0 * Pi * LoopHz * ZeroRatio * PfdPeriod);
+
+  int unsigned loop_type = LoopType;
   real phase_err_q;
+  real integ_q;
   real pole1_q;
   real pole2_q;
   real f_vco_q;
   real phi_q;
   int  mod_q;
   bit  started_q;
+
+  // Select the loop filter from the command line
+  initial begin
+    int unsigned requested;
+    if ($value$plusargs("PLL_LOOP_TYPE=%d", requested)) use_loop_type(requested);
+  end
+
+  function automatic void use_loop_type(input int unsigned kind);
+    if (kind != 1 && kind != 2) $fatal(1, "PLL loop type %0d, expected 1 or 2", kind);
+    loop_type = kind;
+    $display("PLL plant: type %0d loop, %.2f MHz loop gain at the band centre", kind,
+             LoopHz / 1.0e6);
+  endfunction
 
   function automatic real vco_hz(input real v);
     return VcoLowHz + Alpha * v + Beta * v * v;
@@ -79,7 +83,13 @@ module imf_pll_model #(
     v = vco_tune(n * RefHz);
     pole1_q = v;
     pole2_q = v;
-    phase_err_q = v / PdGain;
+    if (loop_type == 2) begin
+      phase_err_q = 0.0;
+      integ_q = v;
+    end else begin
+      phase_err_q = v / PdGain;
+      integ_q = 0.0;
+    end
     f_vco_q = vco_hz(v);
   endtask
 
@@ -101,8 +111,13 @@ module imf_pll_model #(
       if (pfd_stb_i) begin
         if (started_q) begin
           phase_err_q = phase_err_q + mod_q - f_vco_q * PfdPeriod;
-          pole1_q = pole1_q + PoleCoef * (PdGain * phase_err_q - pole1_q);
-          pole2_q = pole2_q + PoleCoef * (pole1_q - pole2_q);
+          if (loop_type == 2) begin
+            integ_q = integ_q + IntCoef * phase_err_q;
+            pole2_q = pole2_q + HighPoleCoef * (PdGain * phase_err_q + integ_q - pole2_q);
+          end else begin
+            pole1_q = pole1_q + PoleCoef * (PdGain * phase_err_q - pole1_q);
+            pole2_q = pole2_q + PoleCoef * (pole1_q - pole2_q);
+          end
           f_vco_q = vco_hz(pole2_q);
         end
         mod_q = div_mod_i;

@@ -392,6 +392,7 @@ module imf_tb;
   `include "main_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
+  `include "plant_tests.svh"
 `endif
   `include "cov_tests.svh"
   `include "mut_tests.svh"
@@ -432,6 +433,7 @@ module imf_tb;
     main_test_dispatch(test_name, found);
 `ifndef IMF_TB_NO_CAL
     if (!found) cal_test_dispatch(test_name, found);
+    if (!found) plant_test_dispatch(test_name, found);
 `endif
     if (!found) cov_test_dispatch(test_name, found);
     if (!found) mut_test_dispatch(test_name, found);
