@@ -393,6 +393,7 @@ module imf_tb;
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
   `include "plant_tests.svh"
+  `include "rand_tests.svh"
 `endif
   `include "cov_tests.svh"
   `include "mut_tests.svh"
@@ -434,6 +435,7 @@ module imf_tb;
 `ifndef IMF_TB_NO_CAL
     if (!found) cal_test_dispatch(test_name, found);
     if (!found) plant_test_dispatch(test_name, found);
+    if (!found) rand_test_dispatch(test_name, found);
 `endif
     if (!found) cov_test_dispatch(test_name, found);
     if (!found) mut_test_dispatch(test_name, found);
