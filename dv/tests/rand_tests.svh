@@ -10,7 +10,7 @@ task automatic rand_test_dispatch(input string name, output bit found);
   endcase
 endtask
 
-localparam int unsigned RandFrames = 64;
+localparam int unsigned RandFrames = 128;
 localparam int unsigned RandEpochs = 4;
 localparam int unsigned RandMaxChirps = 400;
 localparam int RandPdAmplitude = 30000;
@@ -644,7 +644,7 @@ task automatic rand_test_regress();
   longint unsigned next_report;
   if (!$value$plusargs("RAND_FRAMES=%d", target)) target = RandFrames;
   rand_trace = $test$plusargs("RAND_TRACE");
-  set_watchdog(64'd200_000_000);
+  set_watchdog(64'd30_000_000);
   $display("random regress: %0d frames over %0d resets", target, RandEpochs - 1);
   resets_done = 0;
   next_report = 0;
@@ -659,6 +659,7 @@ task automatic rand_test_regress();
       if (rand_cal_on) beat_enable = 1'b0;
       rand_reset();
       resets_done++;
+      next_report = 0;
       rand_bring_up();
       continue;
     end
@@ -687,7 +688,7 @@ task automatic rand_test_regress();
     end else wait_clk(rnd_range(1, 40));
 
     if (pfd_count >= next_report) begin
-      $display("random: cycle %0d, %0d frames, %0d chirps, %0d resets", current_cycle,
+      $display("random: clock %0d, %0d frames, %0d chirps, %0d resets", clk_total,
                rand_frames_done + model.frame_starts, rand_chirps_done + model.chirp_starts,
                resets_done);
       next_report = pfd_count + 200_000;
@@ -709,8 +710,9 @@ endtask
 // Print what the run exercised and require every kind it was meant to
 task automatic rand_report(int unsigned target);
   string required[$];
-  $display("RANDOM frames %0d, chirps %0d, %.1f chirps per frame", rand_frames_done,
-           rand_chirps_done, real'(rand_chirps_done) / ((rand_frames_done > 0) ? rand_frames_done : 1));
+  $display("RANDOM frames %0d, chirps %0d, %.1f chirps per frame, %0d clocks", rand_frames_done,
+           rand_chirps_done, real'(rand_chirps_done) / ((rand_frames_done > 0) ? rand_frames_done : 1),
+           clk_total);
   foreach (rand_count[kind]) $display("RANDOM %s: %0d", kind, rand_count[kind]);
   if (rand_frames_done < target)
     tb_error($sformatf("only %0d of %0d frames ran", rand_frames_done, target));
@@ -750,7 +752,7 @@ task automatic rand_report(int unsigned target);
 endtask
 
 // Sync while disarmed followed by an arm write, and sync while armed followed by a disarm
-// write, each write completing 1 to 10 clocks after the clock that first sees the sync
+// write, each write completing 2 to 11 clocks after the clock that first sees the sync
 task automatic rand_test_sync_arm_window();
   int unsigned mismatched;
   set_watchdog(3_000_000);
