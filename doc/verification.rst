@@ -226,12 +226,171 @@ The specification gives no upper bound for a commit that waits for the end of
 a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
 like an idle commit, which is the bench's reading. The test polls CTRL every
 4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
-commit that lowers
-``FRAME_COUNT`` below the frames already run is modelled but not stimulated,
-and neither is a write that sets ``arm`` in the clock in which the last
-counted frame clears it. ``arm_apply`` relies on the apply clock of the first
+commit that lowers ``FRAME_COUNT`` below the frames already run is stimulated
+only by ``commit_count_lower`` (see `Random regression`_). A write that sets
+``arm`` in the clock in which the last counted frame clears it is not
+stimulated. ``arm_apply`` relies on the apply clock of the first
 commit being the same in every run after reset, which it measures but does not
 prove.
+
+Random regression
+-----------------
+
+``dv/tests/rand.list`` runs ``random_regress`` on five seeds. A run mixes the
+bus traffic of a working system with long frames of short chirps, and the
+scoreboards compare every output on every PFD cycle with the model, as in the
+other tests. It brings the design up, runs 128 frames, and resets it three
+times in mid-traffic. Each reset cuts off a transfer, the next access starts
+in the first clock after release, and a new bring-up follows.
+
+A bring-up writes all eight profiles, all 256 entries of both chirp tables and
+both phase-code tables, and both banks of every profile, so every entry a
+frame can use is known to the model. The run then draws from:
+
+* frame ranges of 1 to 256 entries with up to 3 loops (at most 400 chirps per
+  frame), FRAME_COUNT 0 to 4, and profiles near the minimum lengths, one in
+  eight below them, with up-, down- and zero-slope chirps, a random return
+  step now and then, predistortion on about half of the profiles and a random
+  advance,
+* shadow writes of profiles, entries, phase codes and frame registers, and
+  commits between frames and during frames, some with ``arm`` in the same
+  write,
+* sync edges on each clock of the PFD cycle, between frames, during frames and
+  while disarmed, and trigger writes that select the trigger source in the
+  same write,
+* ``arm`` and disarm writes,
+* PARK, MASH_SEED and MASH_CTRL writes completing on each clock of the PFD
+  cycle,
+* bus swap requests of one or two profiles, and bank writes and reads, mostly
+  to the shadow bank,
+* calibration enabled with the beat running, frozen and released, and
+  disabled,
+* reads over the register map, and accesses that must end with PSLVERR:
+  unmapped words, read-only registers, table writes with partial strobes,
+  shadow writes while a commit is pending, writes to an active bank and banks
+  and swaps of the calibrated profile.
+
+Some reads are masked by the model. The test checks them against what the
+specification allows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Read
+     - Check
+   * - PD_STATUS
+     - equal to the model's ``sel`` and ``pend`` on every profile that
+       calibration has not owned since its last resynchronization, during
+       frames and after calibration was enabled, when no chirp start or frame
+       end lies within 3 cycles before or, with a swap pending, 6 cycles
+       after the read
+   * - FRAME_CTR, CHIRP_CTR
+     - equal to the model during frames, when no chirp starts in the output
+       timeline within 4 cycles of the read
+   * - FLAGS during frames
+     - every flag that the model had set 30 or more cycles before the read
+       reads 1
+   * - ``irq_o``
+     - the OR of FLAGS and IRQ_EN between frames, after random W1C writes
+
+The run prints how many of each kind of stimulus and check it made, and fails
+if any of these was never exercised: idle and in-frame commits, ``arm`` with
+commit, syncs on each of the three edges, syncs during a frame, triggers, idle
+and in-frame swaps, bank bursts, PARK writes between and during frames,
+calibration enable, disable and freeze, the three resets and the accesses
+after them, PSLVERR of each kind listed above except the swap of the
+calibrated profile, and each of the four checks in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Frames
+     - Chirps
+     - Run time
+   * - 1 to 5
+     - RANDSTATS
+
+Where the model cannot follow the design, or the specification leaves the
+outcome open, the stimulus stays away:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Restriction
+     - Reason
+   * - No sync within 60 clocks of a commit write that finds no frame, and no
+       commit while a sync waits for its first lead cycle
+     - an idle commit applies at a clock that the specification leaves open,
+       and the model applies it at once
+   * - Shadow writes, CTRL reads and FLAGS clears wait 48 clocks after a
+       commit write, and stay 10 cycles clear of the end of a frame with a
+       commit pending
+     - the same
+   * - A write to the active bank and a swap request of a profile with a
+       pending swap stay 8 cycles clear of the next chirp start or frame end,
+       and a PD_STATUS read 6 cycles
+     - a table access takes up to 12 clocks, and the specification does not
+       say at which of them the bank roles are sampled. A write to the shadow
+       bank is refused on either side of the apply, so it is not restricted
+   * - No bank write, swap request or PD_STATUS read in the 3 cycles after a
+       chirp start or frame end
+     - known issue ``swap_near_start``
+   * - No CTRL write within 12 clocks after a sync
+     - known issue ``sync_arm_window``
+   * - Before a commit while armed, FRAME_COUNT is raised above the frames
+       already run
+     - known issue ``commit_count_lower``
+   * - Pin syncs only with ``sync_src`` 0
+     - the bench hands every rising edge of ``sync_i`` to the model as a sync
+       event
+   * - Calibration only on a profile whose ``pd_en`` is clear in the active
+       and the shadow copy, and never set again until the next reset
+     - the model does not predict what the engine writes. After a disable the
+       test waits 1,200 clocks, takes the profile's ``sel`` and ``pend`` from
+       PD_STATUS and marks both of its banks unknown to the model
+
+``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` decides which profiles
+calibration may own, so calibration on a profile with predistortion is
+enabled there once the model follows the engine.
+
+The regression found three faults, each kept as a directed test of
+``rand.list`` that fails and is listed as a known issue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - ``sync_arm_window``
+     - A sync while disarmed, then a write of 1 to ``arm`` that completes 2 to
+       11 clocks after the clock that first sees the sync, on each edge of the
+       PFD cycle. The specification ignores the sync. The design starts a
+       frame 12 cycles after the sync when the write completes at or before
+       the PFD edge of cycle P + 3, the frame's first lead cycle (21 of 30
+       cases). A disarm write in the same window after a sync while armed
+       drops the frame, which the specification runs because the frame is
+       busy from its sync event (21 of 30 cases).
+   * - ``commit_count_lower``
+     - FRAME_COUNT 0, four frames, then FRAME_COUNT 1 (and 3) committed during
+       the fourth frame with a CTRL write of commit and ``arm`` 1. The
+       specification makes the running frame the last, so ``arm`` reads 0
+       after it. The design keeps ``arm`` set and starts a fifth frame on the
+       next sync.
+   * - ``swap_near_start``
+     - PD_SWAP requests of profile 0 during a frame, completing from 2 clocks
+       before to 9 clocks after the PFD edge of a chirp-start cycle L, alone
+       and with an earlier request of the profile pending. The specification
+       applies a pending swap at L and makes a request that completes in L
+       wait for the following chirp, so every request after the edge of L
+       leaves ``pend`` set. The design applies the pending swap at the edge of
+       L + 2. A request that completes from the edge of L up to 5 clocks later
+       while a swap is pending merges with it, and the requested swap is lost
+       (9 of 24 cases). A bank write in cycles L and L + 1 also sees the banks
+       before the swap.
 
 Calibration and monitor
 -----------------------
@@ -414,6 +573,54 @@ from the design.
        sixteenths. Phase 1 again with the fraction 0 and 3 whole cycles must
        show the predicted 62.5 kHz within the limit and lie outside the limit
        around zero
+
+Second PLL plant
+----------------
+
+The PLL model has a second loop filter, selected by its ``LoopType``
+parameter, by ``+PLL_LOOP_TYPE=2`` or by ``use_loop_type(2)`` followed by a
+reset. Type 1, the default, is the loop described above. Type 2 is an
+integrating filter: a proportional path and an integrator, with its zero at a
+quarter of the loop gain, followed by one pole at four times the loop gain,
+for a phase margin of about 60 degrees at the band centre. The loop is still
+of third order, with the same 1 MHz loop gain at the band centre and the same
+VCO curve, so the loop gain changes 2:1 across the band. The integrator
+removes the ramp lag that the type 1 loop shows.
+
+``cal_linearity_type2`` in ``dv/tests/plant.list`` runs ``cal_linearity`` on
+it against the same target. It also splits the error of the first 8 chirps,
+which run on the loaded table, into the mean over the chirps at each ramp
+cycle and the spread around that mean. The mean still holds an eighth of the
+spread's power, which the estimate of the repeated part removes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, type 2 loop
+     - Value
+     - Measured by
+   * - Uncorrected RF error over the ADC window (target above 2 MHz)
+     - 1957.9 kHz rms, mean -31.0 kHz
+     - ``make test``, ``cal_linearity_type2``
+   * - RF error of chirp 31, after three updates (target below 100 kHz)
+     - 1946.1 kHz rms
+     - ``make test``, ``cal_linearity_type2``
+   * - RF error per block of 8 chirps after updates 0 to 4
+     - 1953.2, 1971.1, 1959.4, 1956.1 and 1957.4 kHz rms (the last block 4
+       chirps)
+     - ``make test``, ``cal_linearity_type2``
+   * - Uncorrected error split, chirps 0 to 7
+     - mean by ramp cycle 707.7 kHz rms, spread around it 1820.5 kHz rms,
+       repeated part about 165 kHz rms
+     - ``make test``, ``cal_linearity_type2``
+
+The type 2 loop misses both limits, and ``cal_linearity_type2`` is listed as a
+known issue. Almost all of its error changes from chirp to chirp. It is the
+modulator's quantization noise, which the type 2 loop passes to the RF because
+its response above the pole falls at only 40 dB per decade, while the
+modulator's frequency noise rises at 60 dB per decade. Predistortion cannot
+remove it, so the updates leave the error where it was. The repeated part, of
+about 165 kHz, is the part a table could correct.
 
 Calibration engine model and unit bench
 ---------------------------------------

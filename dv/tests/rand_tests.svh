@@ -6,6 +6,7 @@ task automatic rand_test_dispatch(input string name, output bit found);
     "random_regress": rand_test_regress();
     "sync_arm_window": rand_test_sync_arm_window();
     "commit_count_lower": rand_test_commit_count_lower();
+    "swap_near_start": rand_test_swap_near_start();
     default: found = 1'b0;
   endcase
 endtask
@@ -39,7 +40,7 @@ function automatic void rand_note(string kind, int unsigned n = 1);
   else rand_count[kind] = n;
   if (rand_trace)
     $display(
-        "random: %s at clock %0d, lead %0d, arm %b busy %b%b frames %0d of %0d, commit %b",
+        "random: %s at clock %0d, lead %0d, arm %b busy %b%b frames %0d of %0d, commit %b, apply -%0d +%0d, sel %h pend %h",
         kind,
         clk_count,
         rand_lead_now(),
@@ -48,7 +49,11 @@ function automatic void rand_note(string kind, int unsigned n = 1);
         model.lead_running,
         model.frames_this_arm,
         model.active_count[15:0],
-        model.commit_pending
+        model.commit_pending,
+        rand_apply_behind(),
+        rand_apply_ahead(),
+        model.pd_sel,
+        model.pd_pend
     );
 endfunction
 
@@ -106,10 +111,13 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank access of profile p cannot meet the apply of its pending swap
+// A bank write or swap request of profile p cannot meet the apply of a pending swap. The
+// design applies it two cycles after the chirp start (swap_near_start), so the three cycles
+// after every chirp start are avoided as well.
 function automatic bit rand_bank_ok(int unsigned p);
+  if (rand_apply_behind() <= 3) return 1'b0;
   if (!model.pd_pend[p]) return 1'b1;
-  return rand_apply_ahead() > 8 && rand_apply_behind() > 2;
+  return rand_apply_ahead() > 8;
 endfunction
 
 // CTRL writes keep clear of the cycles between a sync and its frame's first lead cycle, where
@@ -350,6 +358,8 @@ task automatic rand_swap();
   bit err;
   mask = 8'(1) << (rnd() % NumProfiles);
   if (rnd() % 4 == 0) mask |= 8'(1) << (rnd() % NumProfiles);
+
+  // Keep a request clear of the apply of a pending swap, which loses it (swap_near_start)
   for (int p = 0; p < NumProfiles; p++) if (mask[p] && !rand_bank_ok(p)) return;
   apb_write_err(RegPdSwap, 32'(mask), 4'hF, err);
   if (apb_aborted) return;
@@ -364,14 +374,21 @@ task automatic rand_bank();
   int unsigned bank;
   logic [31:0] value;
   p = rnd() % NumProfiles;
-  if (!rand_bank_ok(p) || rand_sel_unknown[p]) return;
+  if (rand_sel_unknown[p]) return;
   for (int n = rnd_range(1, 12); n > 0; n--) begin
     bank = (rnd() % 6 == 0) ? model.pd_sel[p] : !model.pd_sel[p];
-    if (rnd() % 3 == 0) rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
-    else
+
+    // Aim at the shadow bank before the apply of a pending swap, which refuses the write on
+    // either side of it, where the active bank's outcome depends on the clock of the apply
+    if (rand_apply_behind() <= 3) break;
+    if (bank == model.pd_sel[p] && !rand_bank_ok(p)) bank = !model.pd_sel[p];
+    if (rnd() % 3 == 0)
+      rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
+    else begin
+      if (model.pd_pend[p]) rand_note("bank writes pending");
       rand_write(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)),
                  32'($signed(rnd_range(0, 2 * RandPdAmplitude)) - RandPdAmplitude), 4'hF, "bank");
-    if (!rand_bank_ok(p)) break;
+    end
   end
   rand_note("bank bursts");
 endtask
@@ -846,4 +863,75 @@ task automatic rand_test_commit_count_lower();
     wait_pfd(800);
     clear_flags();
   end
+endtask
+
+// Swap requests of profile 0 completing from 2 clocks before to 9 clocks after the PFD edge of a
+// chirp-start cycle, alone and with an earlier request pending. PD_STATUS 10 cycles later
+// against the model, which applies a pending swap at that edge before it takes the request.
+task automatic rand_test_swap_near_start();
+  logic [31:0] value;
+  int unsigned swap_clocks;
+  int unsigned mismatched;
+  set_watchdog(4_000_000);
+  write_config(1, 400, 1);
+  commit();
+  apb_write(RegPdSwap, 32'h1);
+  swap_clocks = apb_last_clocks;
+  wait_clk(8);
+  $display("swap near start: a swap request takes %0d clocks", swap_clocks);
+  arm();
+  sync_edge(0);
+  wait_pfd(20);
+  mismatched = 0;
+  for (int second = 0; second < 2; second++)
+    for (int offset = -2; offset <= 9; offset++) begin
+      longint lead;
+      longint aim_clk;
+      longint done_clk;
+      longint done_cycle;
+      int unsigned done_edge;
+      while (model.chirp == null || model.chirp.lead_start + model.chirp.length() - rand_lead_now() < 30)
+        wait_pfd(1);
+      lead = model.chirp.lead_start + model.chirp.length();
+      if (second) begin
+        apb_write(RegPdSwap, 32'h1);
+        wait_clk(4);
+      end
+
+      // Start the request so that it completes offset clocks after the edge of cycle lead
+      @(negedge clk);
+      while (longint'((3 - stb_phase) % 3) + 3 * (lead - longint'(pfd_count)) + longint'(offset)
+             != longint'(swap_clocks))
+        @(negedge clk);
+      aim_clk = clk_count + swap_clocks + 1;
+      apb_setup_now = 1'b1;
+      apb_write(RegPdSwap, 32'h1);
+      done_clk = apb_last_clk;
+      done_cycle = apb_last_cycle;
+      done_edge = apb_last_edge;
+      wait_pfd(10);
+      apb_read(RegPdStatus, value);
+      $display(
+          "swap near start: %s request %0d clocks from the chirp-start edge of lead %0d, done in lead %0d edge %0d: PD_STATUS sel %b pend %b, model sel %b pend %b",
+          second ? "second" : "single", offset, lead, done_cycle, done_edge, value[0], value[8],
+          model.pd_sel[0], model.pd_pend[0]);
+      if (done_clk != aim_clk) tb_error($sformatf("request done at clock %0d, aimed at %0d", done_clk, aim_clk));
+      if (value[0] !== model.pd_sel[0] || value[8] !== model.pd_pend[0]) begin
+        mismatched++;
+        tb_error($sformatf(
+                 "%s swap request %0d clocks from a chirp-start edge: PD_STATUS sel %b pend %b, expected sel %b pend %b",
+                 second ? "second" : "single",
+                 offset,
+                 value[0],
+                 value[8],
+                 model.pd_sel[0],
+                 model.pd_pend[0]
+                 ));
+        model.pd_sel[0]  = value[0];
+        model.pd_pend[0] = value[8];
+      end
+    end
+  $display("swap near start: %0d of 24 cases mismatched", mismatched);
+  disarm();
+  wait_frames_done(200_000);
 endtask
