@@ -389,8 +389,8 @@ The regression found three faults, each kept as a directed test of
        leaves ``pend`` set. The design applies the pending swap at the edge of
        L + 2. A request that completes from the edge of L up to 5 clocks later
        while a swap is pending merges with it, and the requested swap is lost
-       (9 of 24 cases). A bank write in cycles L and L + 1 also sees the banks
-       before the swap.
+       (9 of 24 cases). A bank write of the profile that completed at the
+       second clock of L + 2 was refused as if the swap had not applied.
 
 Calibration and monitor
 -----------------------
