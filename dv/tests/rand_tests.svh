@@ -23,13 +23,13 @@ int unsigned rand_count[string];
 longint unsigned rand_frames_done = 0;
 longint unsigned rand_chirps_done = 0;
 
-// Calibration episode and the profiles whose bank state the model cannot follow
+// Calibration episode, in the closed loop under +RAND_CAL_LOOP
 bit rand_cal_on = 1'b0;
+bit rand_cal_loop = 1'b0;
+bit rand_cal_beat = 1'b0;
 int unsigned rand_cal_profile = 0;
 longint rand_cal_since = 0;
 longint rand_sync_clk = -1000;
-bit [NumProfiles-1:0] rand_pd_blocked = '0;
-bit [NumProfiles-1:0] rand_sel_unknown = '0;
 
 // Sticky flags the model had set at the last look, for reads during frames
 bit [NumFlags-1:0] rand_flag_snap = '0;
@@ -115,7 +115,7 @@ endfunction
 // design applies it two cycles after the chirp start (swap_near_start), so the three cycles
 // after every chirp start are avoided as well.
 function automatic bit rand_bank_ok(int unsigned p);
-  if (rand_apply_behind() <= 3) return 1'b0;
+  if (rand_apply_behind() <= 3 || !model.sel_settled(p)) return 1'b0;
   if (!model.pd_pend[p]) return 1'b1;
   return rand_apply_ahead() > 8;
 endfunction
@@ -126,9 +126,21 @@ function automatic bit rand_ctrl_ok();
   return longint'(clk_count) - rand_sync_clk >= 12;
 endfunction
 
-// Profiles that calibration may own while the model stays exact
+// Profiles that calibration may own. In the closed loop the model tells the clock of an engine
+// swap from the modulus, so the profile keeps predistortion on in both copies. Otherwise it
+// keeps it off, and the engine never updates.
 function automatic bit rand_cal_candidate(int unsigned p);
-  return !model.active_prof[p][6][16] && !model.shadow_prof[p][6][16] && !rand_pd_blocked[p];
+  if (rand_cal_loop) return model.active_prof[p][6][16] && model.shadow_prof[p][6][16];
+  return !model.active_prof[p][6][16] && !model.shadow_prof[p][6][16];
+endfunction
+
+// Flags that the model predicts at this clock
+function automatic bit [NumFlags-1:0] rand_flag_mask();
+  bit [NumFlags-1:0] mask;
+  mask = '1;
+  if (!model.cal_settled()) mask[7:4] = 4'b0100;
+  if (model.mon.flag_near(model.now_clk, MonFlagSlack)) mask[6] = 1'b0;
+  return mask;
 endfunction
 
 // Bus access with its PSLVERR counted, the driver compares both with the model
@@ -162,7 +174,8 @@ function automatic tb_profile_t rand_profile(int unsigned p);
   prof.adc_start = 16'(rnd_range(0, 100));
   prof.adc_len = 16'(rnd_range(0, 120));
   prof.tx_mask = 16'(rnd());
-  prof.pd_en = (rnd() % 2 == 0) && !rand_pd_blocked[p];
+  prof.pd_en = (rnd() % 2 == 0);
+  if (rand_cal_on && p == rand_cal_profile) prof.pd_en = rand_cal_loop;
   prof.pd_step = pd_step_for(prof.ramp);
   prof.ret_step = (rnd() % 6 == 0) ? 32'(rnd_range(0, 32'h0400_0000)) : ret_step_for(prof);
   return prof;
@@ -374,7 +387,7 @@ task automatic rand_bank();
   int unsigned bank;
   logic [31:0] value;
   p = rnd() % NumProfiles;
-  if (rand_sel_unknown[p]) return;
+  if (!model.sel_settled(p)) return;
   for (int n = rnd_range(1, 12); n > 0; n--) begin
     bank = (rnd() % 6 == 0) ? model.pd_sel[p] : !model.pd_sel[p];
 
@@ -393,14 +406,14 @@ task automatic rand_bank();
   rand_note("bank bursts");
 endtask
 
-// PD_STATUS against the model away from apply points, also while the model masks it
+// PD_STATUS against the model away from apply points and outstanding engine swaps, also during
+// frames, where the model masks it
 task automatic rand_check_pd_status();
   logic [31:0] value;
   bit [NumProfiles-1:0] mask;
   if (rand_apply_behind() <= 3) return;
   if (model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
-  mask = ~rand_sel_unknown;
-  if (rand_cal_on) mask[rand_cal_profile] = 1'b0;
+  for (int p = 0; p < NumProfiles; p++) mask[p] = model.sel_settled(p);
   rand_read(RegPdStatus, value);
   if (apb_aborted) return;
   if (((value[7:0] ^ model.pd_sel) & mask) != 0 || ((value[15:8] ^ model.pd_pend) & mask) != 0)
@@ -447,7 +460,7 @@ task automatic rand_check_flags();
   logic [31:0] value;
   bit [NumFlags-1:0] mask;
   bit quiet;
-  mask = model.cal_touched ? 8'h0F : 8'hFF;
+  mask = rand_flag_mask();
   quiet = !model.out_busy(current_cycle) && current_cycle > model.out_busy_end + 16 &&
       rand_commit_settled();
   if (current_cycle - rand_flag_snap_cycle >= 30) begin
@@ -471,6 +484,7 @@ task automatic rand_check_flags();
     rand_note("flag clears");
   end
   wait_clk(3);
+  mask = rand_flag_mask();
   if (irq !== (|(model.flags & model.irq_en[7:0] & mask)))
     tb_error($sformatf("irq_o %b with FLAGS 0x%0h and IRQ_EN 0x%0h", irq, model.flags,
                        model.irq_en[7:0]));
@@ -548,10 +562,14 @@ task automatic rand_reads();
   endcase
 endtask
 
-// Calibration on a profile without predistortion, with the beat running
+// Calibration episode. CAL_MIN_SAMPLES stays above 0, where the design updates after an empty
+// pass (cal_empty of the engine bench). Outside the closed loop an episode either runs frozen
+// with the beat on, so the engine reports and never writes, or runs without the beat, so every
+// pass is discarded.
 task automatic rand_cal_enable();
   int unsigned candidates[$];
   int unsigned p;
+  bit freeze;
   for (int q = 0; q < NumProfiles; q++) if (rand_cal_candidate(q)) candidates.push_back(q);
   if (candidates.size() == 0) return;
   p = candidates[rnd()%candidates.size()];
@@ -560,15 +578,18 @@ task automatic rand_cal_enable();
   apb_write(RegCalScale, 32'(u_beat.cal_scale()));
   apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(longint'($signed(model.active_prof[p][1])))));
   apb_write(RegCalConvThr, 32'(rnd_range(0, 2000)));
-  apb_write(RegCalMinSamples, 32'(rnd_range(0, 40)));
-  rand_pd_blocked[p] = 1'b1;
+  apb_write(RegCalMinSamples, 32'(rnd_range(1, 40)));
   rand_cal_profile = p;
   rand_cal_on = 1'b1;
   rand_cal_since = current_cycle;
-  beat_enable = 1'b1;
-  rand_write(RegCalCtrl, rand_cal_word(1'b1, rnd() % 4 == 0), 4'hF, "cal");
-  $display("random: calibration on profile %0d from cycle %0d", p, current_cycle);
-  rand_note("cal enables");
+  rand_cal_beat = rand_cal_loop || (rnd() % 2 == 0);
+  freeze = rand_cal_loop ? (rnd() % 4 == 0) : rand_cal_beat;
+  beat_enable = rand_cal_beat;
+  rand_write(RegCalCtrl, rand_cal_word(1'b1, freeze), 4'hF, "cal");
+  $display("random: calibration on profile %0d from cycle %0d, %s, beat %s", p, current_cycle,
+           freeze ? "frozen" : "learning", rand_cal_beat ? "on" : "off");
+  rand_note(rand_cal_beat ? "cal enables with beat" : "cal enables without beat");
+  if (freeze) rand_note("cal enables frozen");
 endtask
 
 function automatic logic [31:0] rand_cal_word(bit en, bit freeze);
@@ -576,32 +597,29 @@ function automatic logic [31:0] rand_cal_word(bit en, bit freeze);
           freeze, en};
 endfunction
 
+// Toggle freeze, outside the closed loop only while the beat is off
 task automatic rand_cal_freeze();
+  if (rand_cal_beat && !rand_cal_loop) return;
   rand_write(RegCalCtrl, {model.cal_ctrl[31:2], !model.cal_ctrl[1], 1'b1}, 4'hF, "cal");
   rand_note(model.cal_ctrl[1] ? "cal freezes" : "cal unfreezes");
 endtask
 
-// Disable, let the engine finish, then take the profile's bank selection from the design
+// Disable and let the engine's last result and swap settle, then compare the banks
 task automatic rand_cal_disable();
   logic [31:0] status;
-  int unsigned p;
-  p = rand_cal_profile;
   rand_write(RegCalCtrl, {model.cal_ctrl[31:1], 1'b0}, 4'hF, "cal");
   beat_enable = 1'b0;
   rand_cal_on = 1'b0;
-  rand_sel_unknown[p] = 1'b1;
   rand_note("cal disables");
-  wait_clk(RandCalSettle);
+  cal_wait_quiet(20_000);
   for (int tries = 0; tries < 2000; tries++) begin
     if (rand_apply_ahead() > 8 && rand_apply_behind() > 3) break;
     wait_pfd(1);
   end
   apb_read(RegPdStatus, status);
-  model.pd_sel[p]  = status[p];
-  model.pd_pend[p] = status[8+p];
-  foreach (model.pd_known[b, q, i]) if (q == p) model.pd_known[b][q][i] = 1'b0;
-  rand_sel_unknown[p] = 1'b0;
-  $display("random: calibration off on profile %0d, PD_STATUS 0x%0h", p, status[15:0]);
+  cal_check_banks(status);
+  $display("random: calibration off on profile %0d, PD_STATUS 0x%0h", rand_cal_profile,
+           status[15:0]);
 endtask
 
 // Reset during a transfer, then an access in the first clock after release
@@ -647,8 +665,6 @@ task automatic rand_reset();
   rand_note("accesses after reset");
   rand_cal_on = 1'b0;
   rand_sync_clk = -1000;
-  rand_pd_blocked = '0;
-  rand_sel_unknown = '0;
   rand_flag_snap = '0;
   rand_flag_snap_cycle = 0;
   check_flags("after reset");
@@ -661,6 +677,7 @@ task automatic rand_test_regress();
   longint unsigned next_report;
   if (!$value$plusargs("RAND_FRAMES=%d", target)) target = RandFrames;
   rand_trace = $test$plusargs("RAND_TRACE");
+  rand_cal_loop = $test$plusargs("RAND_CAL_LOOP");
   set_watchdog(64'd30_000_000);
   $display("random regress: %0d frames over %0d resets", target, RandEpochs - 1);
   resets_done = 0;
@@ -747,9 +764,12 @@ task automatic rand_report(int unsigned target);
       "bank bursts",
       "park writes",
       "park writes in frame",
-      "cal enables",
+      "cal enables with beat",
+      "cal enables without beat",
+      "cal enables frozen",
       "cal disables",
       "cal freezes",
+      "cal unfreezes",
       "resets",
       "accesses after reset",
       "pslverr pending",
