@@ -293,7 +293,7 @@ prove.
 Random regression
 -----------------
 
-``dv/tests/rand.list`` runs ``random_regress`` on five seeds. A run mixes the
+``dv/tests/rand.list`` runs ``random_regress`` on seven seeds. A run mixes the
 bus traffic of a working system with long frames of short chirps, and the
 scoreboards compare every output on every PFD cycle with the model, as in the
 other tests. It brings the design up, runs 128 frames, and resets it three
@@ -320,12 +320,24 @@ frame can use is known to the model. The run then draws from:
   cycle,
 * bus swap requests of one or two profiles, and bank writes and reads, mostly
   to the shadow bank,
-* calibration enabled with the beat running, frozen and released, and
-  disabled,
+* calibration episodes on a random profile, enabled, frozen and released,
+  and disabled,
 * reads over the register map, and accesses that must end with PSLVERR:
   unmapped words, read-only registers, table writes with partial strobes,
   shadow writes while a commit is pending, writes to an active bank and banks
   and swaps of the calibrated profile.
+
+Seeds 1 to 5 keep the engine from writing a table, so that the model is
+exact without the modulus to tell when an engine swap applied. An episode
+either runs frozen with the beat on, where the monitor and the engine measure
+and report every pass, or runs without the beat, where every pass is discarded
+and ``freeze`` is toggled at random. The calibrated profile has ``pd_en`` clear
+in both copies. Seeds 6 and 7 run with ``+RAND_CAL_LOOP``, the closed loop: the
+engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
+set, and the model predicts each table it writes and each swap.
+``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
+``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
+(``cal_empty`` of the engine bench).
 
 Some reads are masked by the model. The test checks them against what the
 specification allows:
@@ -337,11 +349,11 @@ specification allows:
    * - Read
      - Check
    * - PD_STATUS
-     - equal to the model's ``sel`` and ``pend`` on every profile that
-       calibration has not owned since its last resynchronization, during
-       frames and after calibration was enabled, when no chirp start or frame
-       end lies within 3 cycles before or, with a swap pending, 6 cycles
-       after the read
+     - equal to the model's ``sel`` and ``pend`` on every profile without an
+       outstanding engine swap, also during frames, when no chirp start or
+       frame end lies within 3 cycles before the read or, with a swap
+       pending, 6 cycles after it. After each episode the test waits until
+       the engine is quiet and compares every profile
    * - FRAME_CTR, CHIRP_CTR
      - equal to the model during frames, when no chirp starts in the output
        timeline within 4 cycles of the read
@@ -355,8 +367,9 @@ The run prints how many of each kind of stimulus and check it made, and fails
 if any of these was never exercised: idle and in-frame commits, ``arm`` with
 commit, syncs on each of the three edges, syncs during a frame, triggers, idle
 and in-frame swaps, bank bursts, PARK writes between and during frames,
-calibration enable, disable and freeze, the three resets and the accesses
-after them, PSLVERR of each kind listed above except the swap of the
+the three resets and the accesses after them, calibration episodes with and
+without the beat and frozen ones (the closed loop needs only the first),
+disables, freeze toggled both ways, PSLVERR of each kind listed above except the swap of the
 calibrated profile, and each of the four checks in the table.
 
 .. list-table::
@@ -365,9 +378,37 @@ calibrated profile, and each of the four checks in the table.
    * - Seed
      - Frames
      - Chirps
+     - Clocks
      - Run time
-   * - 1 to 5
-     - RANDSTATS
+   * - 1
+     - 128
+     - 12,424
+     - 9.1 million
+     - 43 s
+   * - 2
+     - 128
+     - 11,164
+     - 7.9 million
+     - 40 s
+   * - 3
+     - 128
+     - 13,805
+     - 9.8 million
+     - 48 s
+   * - 4
+     - 128
+     - 16,404
+     - 11.7 million
+     - 50 s
+   * - 5
+     - 128
+     - 14,860
+     - 10.5 million
+     - 42 s
+
+The figures come from the runner of ``make test`` on ``rand.list``, with two
+simulations at a time. The whole list, with the closed-loop seeds and the three directed
+tests, took 304 s of simulation.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -403,15 +444,17 @@ outcome open, the stimulus stays away:
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event
-   * - Calibration only on a profile whose ``pd_en`` is clear in the active
-       and the shadow copy, and never set again until the next reset
-     - the model does not predict what the engine writes. After a disable the
-       test waits 1,200 clocks, takes the profile's ``sel`` and ``pend`` from
-       PD_STATUS and marks both of its banks unknown to the model
+   * - On seeds 1 to 5 the engine never writes a table (frozen with the
+       beat, or no beat)
+     - with ``pd_en`` clear the modulus cannot tell at which chirp an engine
+       swap applied, and the model then guesses one of the two
+   * - ``CAL_MIN_SAMPLES`` at least 1
+     - known issue ``cal_empty`` of the engine bench
 
-``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` decides which profiles
-calibration may own, so calibration on a profile with predistortion is
-enabled there once the model follows the engine.
+Seeds 6 and 7 fail and are listed as known issues. With the closed loop the
+modulus differs from the model after engine updates (seed 6: first while
+profile 0 learns, with a commit pending during the frame). Whether the design
+or the engine model is at fault has not been found.
 
 The regression found three faults, each kept as a directed test of
 ``rand.list`` that fails and is listed as a known issue:
@@ -443,10 +486,10 @@ The regression found three faults, each kept as a directed test of
        and with an earlier request of the profile pending. The specification
        applies a pending swap at L and makes a request that completes in L
        wait for the following chirp, so every request after the edge of L
-       leaves ``pend`` set. The design applies the pending swap at the edge of
-       L + 2. A request that completes from the edge of L up to 5 clocks later
-       while a swap is pending merges with it, and the requested swap is lost
-       (9 of 24 cases). A bank write of the profile that completed at the
+       leaves ``pend`` set. In the design a request that completes from the
+       edge of L up to 5 clocks later while a swap is pending merges with it,
+       and the requested swap is lost (9 of 24 cases). Requests from the edge
+       of L + 2 on wait as specified. A bank write of the profile that completed at the
        second clock of L + 2 was refused as if the swap had not applied.
 
 Calibration and monitor

@@ -1,4 +1,4 @@
-// Long random regression
+// Random regression and its directed tests
 
 task automatic rand_test_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -15,11 +15,10 @@ localparam int unsigned RandFrames = 128;
 localparam int unsigned RandEpochs = 4;
 localparam int unsigned RandMaxChirps = 400;
 localparam int RandPdAmplitude = 30000;
-localparam int unsigned RandCalSettle = 1200;
 
-// Counts of what the run exercised, kept across resets
-bit rand_trace = 1'b0;
+// Counts of what the run exercised, kept across resets, and a trace of each
 int unsigned rand_count[string];
+bit rand_trace = 1'b0;
 longint unsigned rand_frames_done = 0;
 longint unsigned rand_chirps_done = 0;
 
@@ -732,6 +731,7 @@ task automatic rand_test_regress();
   // Wind down and compare the end state
   $display("random: wind down");
   if (rand_cal_on) rand_cal_disable();
+  wait_clk(12);
   rand_arm(1'b0);
   wait_frames_done(200_000);
   wait_pfd(20);
@@ -782,8 +782,12 @@ task automatic rand_report(int unsigned target);
       "flag checks",
       "irq checks"
   };
-  foreach (required[i])
+  foreach (required[i]) begin
+    if (rand_cal_loop &&
+        (required[i] == "cal enables without beat" || required[i] == "cal enables frozen"))
+      continue;
     if (rand_seen(required[i]) == 0) tb_error($sformatf("the run exercised no %s", required[i]));
+  end
   if (rand_seen("resets") != RandEpochs - 1)
     tb_error($sformatf("%0d resets, expected %0d", rand_seen("resets"), RandEpochs - 1));
 endtask
