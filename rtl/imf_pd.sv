@@ -24,111 +24,147 @@ module imf_pd
   localparam int unsigned NumBanks = 2;
   localparam int unsigned DiffW = PdW + 1;
   localparam int unsigned ProdW = DiffW + PdInterpW;
-  localparam int unsigned SumW = FcwW + 2;
+  localparam int unsigned Reductions = PdInterpW - 2;
+  localparam int unsigned QueueDepth = PdInterpW + 2 * Reductions;
+  localparam int unsigned UpperLsb = PdLsb + PdW;
+  localparam int unsigned UpperW = FcwW - UpperLsb;
   localparam logic [PdIdxW-1:0] LastIdx = PdIdxW'(PdEntries - 1);
 
   typedef logic [PdRamAddrW-1:0] ram_addr_t;
   typedef logic signed [KW-1:0] k_t;
 
+  // Multiply the table step by the fraction into a sum word and a carry word
+  function automatic logic [1:0][ProdW-1:0] interp_product(input logic signed [DiffW-1:0] step,
+                                                           input logic [PdInterpW-1:0] fraction);
+    logic [QueueDepth-1:0][ProdW-1:0] queue;
+    logic [     ProdW-1:0]            left;
+    logic [     ProdW-1:0]            middle;
+    logic [     ProdW-1:0]            right;
+    queue = '0;
+    for (int row = 0; row < PdInterpW; row++) begin
+      queue[row] = (ProdW'(step) << row) & {ProdW{fraction[row]}};
+    end
+    for (int reduction = 0; reduction < Reductions; reduction++) begin
+      left                           = queue[3*reduction];
+      middle                         = queue[3*reduction+1];
+      right                          = queue[3*reduction+2];
+      queue[PdInterpW+2*reduction]   = left ^ middle ^ right;
+      queue[PdInterpW+2*reduction+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
+    end
+    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+  endfunction
+
   // Slot phase
-  logic                                   slot0_q;
-  logic                                   slot1_q;
-  logic                                   slot2;
+  logic                                     slot0_q;
+  logic                                     slot1_q;
+  logic                                     slot2;
 
   // Window limits per profile
-  k_t          [NumProfiles-1:0]          win_end_q;
-  k_t                                     win_start_q;
+  k_t          [NumProfiles-1:0]            win_end_q;
+  k_t                                       win_start_q;
+  logic        [NumProfiles-1:0]            win_open;
 
   // Bank state
-  logic        [NumProfiles-1:0]          sel_q;
-  logic        [NumProfiles-1:0]          sel_d;
-  logic        [NumProfiles-1:0]          pend_q;
-  logic        [NumProfiles-1:0]          pend_d;
-  logic        [NumProfiles-1:0]          swap_req;
-  logic        [NumProfiles-1:0]          bus_swap;
-  logic        [NumProfiles-1:0]          swap_apply;
-  logic                                   chirp_apply;
-  logic        [NumProfiles-1:0]          fresh_q;
-  logic        [NumProfiles-1:0]          fresh_d;
-  logic        [NumProfiles-1:0]          recent_q;
-  logic        [NumProfiles-1:0]          recent_d;
-  logic        [NumProfiles-1:0]          due_q;
-  logic        [NumProfiles-1:0]          due_d;
-  logic        [NumProfiles-1:0]          decided;
-  logic        [NumProfiles-1:0]          ready_q;
-  logic        [NumProfiles-1:0]          ready_d;
-  logic        [NumProfiles-1:0]          swap_done_q;
-  logic        [NumProfiles-1:0]          bus_touch_q;
-  logic        [NumProfiles-1:0]          bus_touch_d;
-  logic                                   coll_q;
+  logic        [NumProfiles-1:0]            sel_q;
+  logic        [NumProfiles-1:0]            sel_d;
+  logic        [NumProfiles-1:0]            pend_q;
+  logic        [NumProfiles-1:0]            pend_d;
+  logic        [NumProfiles-1:0]            swap_req;
+  logic        [NumProfiles-1:0]            bus_swap;
+  logic        [NumProfiles-1:0]            swap_apply;
+  logic                                     chirp_apply;
+  logic        [NumProfiles-1:0]            fresh_q;
+  logic        [NumProfiles-1:0]            fresh_d;
+  logic        [NumProfiles-1:0]            recent_q;
+  logic        [NumProfiles-1:0]            recent_d;
+  logic        [NumProfiles-1:0]            due_q;
+  logic        [NumProfiles-1:0]            due_d;
+  logic        [NumProfiles-1:0]            decided;
+  logic        [NumProfiles-1:0]            ready_q;
+  logic        [NumProfiles-1:0]            ready_d;
+  logic        [NumProfiles-1:0]            swap_done_q;
+  logic        [NumProfiles-1:0]            bus_touch_q;
+  logic        [NumProfiles-1:0]            bus_touch_d;
+  logic                                     coll_q;
 
   // Position and table read pipeline
-  logic        [    PdStepW-1:0]          pos_q;
-  logic                                   win0;
-  logic                                   bank0;
-  logic        [     PdIdxW-1:0]          index0;
-  logic                                   a_win_q;
-  logic                                   a_bank_q;
-  logic        [   ProfileW-1:0]          a_prof_q;
-  logic        [     PdIdxW-1:0]          a_next_q;
-  logic        [  PdInterpW-1:0]          a_frac_q;
-  logic        [    PdStepW-1:0]          a_step_q;
-  logic                                   b_win_q;
-  logic                                   b_bank_q;
-  logic        [  PdInterpW-1:0]          b_frac_q;
-  logic signed [        PdW-1:0]          b_low_q;
-  logic                                   c_win_q;
-  logic        [  PdInterpW-1:0]          c_frac_q;
-  logic signed [        PdW-1:0]          c_low_q;
-  logic signed [      DiffW-1:0]          c_diff_q;
-  logic                                   d_win_q;
-  logic signed [        PdW-1:0]          d_low_q;
-  logic signed [      DiffW-1:0]          d_step_q;
-  logic signed [        PdW-1:0]          e_corr_q;
-  imf_fcw_t                               fcw_hold_q;
-  imf_fcw_t                               fcw_q;
-  logic                                   range_q;
+  logic        [    PdStepW-1:0]            pos_q;
+  logic                                     win0;
+  logic                                     bank0;
+  logic        [     PdIdxW-1:0]            index0;
+  logic                                     a_win_q;
+  logic                                     a_bank_q;
+  logic        [   ProfileW-1:0]            a_prof_q;
+  logic        [     PdIdxW-1:0]            a_next_q;
+  logic        [  PdInterpW-1:0]            a_frac_q;
+  logic        [    PdStepW-1:0]            a_step_q;
+  logic                                     b_win_q;
+  logic                                     b_bank_q;
+  logic        [  PdInterpW-1:0]            b_frac_q;
+  logic signed [        PdW-1:0]            b_low_q;
+  logic                                     c_win_q;
+  logic        [  PdInterpW-1:0]            c_frac_q;
+  logic signed [        PdW-1:0]            c_low_q;
+  logic signed [      DiffW-1:0]            c_diff_q;
+  logic                                     d_win_q;
+  logic signed [        PdW-1:0]            d_low_q;
+  logic        [      DiffW-1:0]            d_sum_q;
+  logic        [      DiffW-1:0]            d_carry_q;
+  logic                                     d_carry_in_q;
+  logic signed [        PdW-1:0]            e_corr_q;
+  imf_fcw_t                                 fcw_hold_q;
+  imf_fcw_t                                 fcw_q;
+  logic                                     range_q;
 
   // Interpolation arithmetic
-  logic signed [        PdW-1:0]          high_word;
-  logic signed [      DiffW-1:0]          diff;
-  logic signed [      ProdW-1:0]          prod;
-  logic signed [      DiffW-1:0]          corr_wide;
-  logic signed [        PdW-1:0]          corr;
-  logic signed [       SumW-1:0]          sum;
-  imf_fcw_t                               fcw_sat;
-  logic                                   range_hit;
+  logic signed [        PdW-1:0]            high_word;
+  logic signed [      DiffW-1:0]            diff;
+  logic        [            1:0][ProdW-1:0] prod_words;
+  logic        [    PdInterpW:0]            prod_low;
+  logic signed [      DiffW-1:0]            corr_wide;
+  logic signed [        PdW-1:0]            corr;
+
+  // Correction add
+  logic        [          PdW:0]            span_sum;
+  logic        [     UpperW-1:0]            upper;
+  logic        [     UpperW-1:0]            upper_up_q;
+  logic        [     UpperW-1:0]            upper_down_q;
+  logic        [     UpperW-1:0]            upper_next;
+  logic                                     overflow;
+  logic                                     underflow;
+  imf_fcw_t                                 fcw_sat;
+  logic                                     range_hit;
 
   // RAM ports
-  logic        [   NumBanks-1:0]          ram_req;
-  logic        [   NumBanks-1:0]          ram_we;
-  ram_addr_t   [   NumBanks-1:0]          ram_addr;
-  logic signed [   NumBanks-1:0][PdW-1:0] ram_wdata;
-  logic signed [   NumBanks-1:0][PdW-1:0] ram_rdata;
-  logic        [   NumBanks-1:0]          pd_use;
-  ram_addr_t   [   NumBanks-1:0]          pd_addr;
+  logic        [   NumBanks-1:0]            ram_req;
+  logic        [   NumBanks-1:0]            ram_we;
+  ram_addr_t   [   NumBanks-1:0]            ram_addr;
+  logic signed [   NumBanks-1:0][  PdW-1:0] ram_wdata;
+  logic signed [   NumBanks-1:0][  PdW-1:0] ram_rdata;
+  logic        [   NumBanks-1:0]            pd_use;
+  ram_addr_t   [   NumBanks-1:0]            pd_addr;
 
   // Bus access
-  logic                                   bus_idle;
-  logic                                   bus_valid;
-  logic        [NumProfiles-1:0]          owned;
-  logic                                   write_err;
-  logic                                   swap_err;
-  logic                                   bus_needs_ram;
-  logic        [   NumBanks-1:0]          bus_use;
-  logic                                   bus_done;
-  logic                                   bus_err;
-  logic                                   bus_read_q;
-  logic                                   bus_read_bank_q;
-  imf_pd_rsp_t                            rsp_q;
+  logic                                     bus_idle;
+  logic                                     bus_valid;
+  logic        [NumProfiles-1:0]            owned;
+  logic                                     write_err;
+  logic                                     swap_err;
+  logic                                     bus_needs_ram;
+  logic        [   NumBanks-1:0]            bus_use;
+  logic                                     bus_done;
+  logic                                     bus_err;
+  logic                                     bus_read_q;
+  logic                                     bus_read_bank_q;
+  imf_pd_rsp_t                              rsp_q;
 
   // Calibration access
-  logic                                   cal_active;
-  logic                                   cal_write_ok;
-  logic        [   NumBanks-1:0]          cal_read_use;
-  logic        [   NumBanks-1:0]          cal_write_use;
-  logic                                   cal_read_q;
-  logic                                   cal_read_bank_q;
+  logic                                     cal_active;
+  logic                                     cal_write_ok;
+  logic        [   NumBanks-1:0]            cal_read_use;
+  logic        [   NumBanks-1:0]            cal_write_use;
+  logic                                     cal_read_q;
+  logic                                     cal_read_bank_q;
 
   // Track the clock slots of each PFD cycle
   assign slot2 = pfd_stb_i;
@@ -165,12 +201,14 @@ module imf_pd
   assign unused_rec = ^{rec_i.frame_start, rec_i.frame_end, rec_i.phase, rec_i.adc, rec_i.chirp};
 
   // Decide the window for the record on the inputs
+  // Compare k with the end of every profile's window and select the result,
+  // so the profile decode runs beside the compares.
   always_comb begin
-    win0 = rec_i.in_frame
-        && prof_i[rec_i.profile].pd_en
-        && (rec_i.k >= win_start_q)
-        && (rec_i.k < win_end_q[rec_i.profile]);
-    bank0 = sel_q[rec_i.profile];
+    for (int p = 0; p < NumProfiles; p++) begin
+      win_open[p] = prof_i[p].pd_en && (rec_i.k < win_end_q[p]);
+    end
+    win0   = rec_i.in_frame && (rec_i.k >= win_start_q) && win_open[rec_i.profile];
+    bank0  = sel_q[rec_i.profile];
     index0 = pos_q[PdStepW-1-:PdIdxW];
   end
 
@@ -220,37 +258,49 @@ module imf_pd
       c_frac_q   <= '0;
       c_low_q    <= '0;
       c_diff_q   <= '0;
-      fcw_hold_q <= '0;
+      fcw_hold_q   <= '0;
+      upper_up_q   <= UpperW'(1);
+      upper_down_q <= '1;
     end else if (slot2) begin
       c_win_q    <= b_win_q;
       c_frac_q   <= b_frac_q;
       c_low_q    <= b_low_q;
       c_diff_q   <= diff;
-      fcw_hold_q <= fcw_i;
+      fcw_hold_q   <= fcw_i;
+      upper_up_q   <= fcw_i[FcwW-1:UpperLsb] + UpperW'(1);
+      upper_down_q <= fcw_i[FcwW-1:UpperLsb] - UpperW'(1);
     end
   end
 
   // Stage d, multiply
-  assign prod = c_diff_q * $signed({1'b0, c_frac_q});
+  // A carry through the whole product misses the clock at the slow corner.
+  // Keep the product as two words and add only the bits below the floor, for
+  // their carry.
+  assign prod_words = interp_product(c_diff_q, c_frac_q);
+  assign prod_low   = {1'b0, prod_words[0][PdInterpW-1:0]} + {1'b0, prod_words[1][PdInterpW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_win_q  <= 1'b0;
-      d_low_q  <= '0;
-      d_step_q <= '0;
+      d_win_q      <= 1'b0;
+      d_low_q      <= '0;
+      d_sum_q      <= '0;
+      d_carry_q    <= '0;
+      d_carry_in_q <= 1'b0;
     end else if (slot0_q) begin
-      d_win_q  <= c_win_q;
-      d_low_q  <= c_low_q;
-      d_step_q <= prod[ProdW-1:PdInterpW];
+      d_win_q      <= c_win_q;
+      d_low_q      <= c_low_q;
+      d_sum_q      <= prod_words[0][ProdW-1:PdInterpW];
+      d_carry_q    <= prod_words[1][ProdW-1:PdInterpW];
+      d_carry_in_q <= prod_low[PdInterpW];
     end
   end
 
-  // Keep the product bits below the floor and the fit check bit
+  // Keep the fit check bit
   logic unused_bits;
-  assign unused_bits = ^{prod[PdInterpW-1:0], corr_wide[DiffW-1]};
+  assign unused_bits = corr_wide[DiffW-1];
 
   // Stage e, interpolated correction
-  assign corr_wide = DiffW'(d_low_q) + d_step_q;
+  assign corr_wide = DiffW'(d_low_q) + d_sum_q + d_carry_q + DiffW'(d_carry_in_q);
   assign corr = d_win_q ? corr_wide[PdW-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,15 +312,32 @@ module imf_pd
   end
 
   // Add the correction and saturate
-  assign sum = $signed({2'b00, fcw_hold_q}) + (SumW'(e_corr_q) <<< PdLsb);
+  // Only the bits under the correction take a full add. The bits above it
+  // move by the carry less the sign, one at most, so they are selected from
+  // copies stepped up and down when the FCW was taken.
+  assign span_sum = {1'b0, fcw_hold_q[UpperLsb-1:PdLsb]} + {1'b0, e_corr_q};
+  assign upper = fcw_hold_q[FcwW-1:UpperLsb];
 
   always_comb begin
-    fcw_sat   = sum[FcwW-1:0];
+    upper_next = upper;
+    overflow   = 1'b0;
+    underflow  = 1'b0;
+    if (span_sum[PdW] && !e_corr_q[PdW-1]) begin
+      upper_next = upper_up_q;
+      overflow   = &upper;
+    end else if (!span_sum[PdW] && e_corr_q[PdW-1]) begin
+      upper_next = upper_down_q;
+      underflow  = ~|upper;
+    end
+  end
+
+  always_comb begin
+    fcw_sat   = {upper_next, span_sum[PdW-1:0], fcw_hold_q[PdLsb-1:0]};
     range_hit = 1'b0;
-    if (sum[SumW-1]) begin
+    if (underflow) begin
       fcw_sat   = '0;
       range_hit = 1'b1;
-    end else if (sum[FcwW]) begin
+    end else if (overflow) begin
       fcw_sat   = FcwMax;
       range_hit = 1'b1;
     end
