@@ -38,10 +38,11 @@ so it never stalls, although samples come at most once every 12 clocks.
        copy of ``CAL_BEAT_NOM``
    * - unwrap stage 2
      - 1
-     - n times ``CAL_BEAT_NOM`` as a 10 x 32 and a 9 x 32 product
+     - n times ``CAL_BEAT_NOM`` as a sum and a carry word, and the low half
+       of their sum
    * - unwrap stage 3
      - 1
-     - sum of the two products, the expected advance
+     - the high half of the sum, which completes the expected advance
    * - unwrap stage 4
      - 1
      - subtraction modulo 2^34 and output register
@@ -344,6 +345,14 @@ the RTL also computes at elaboration. ``mag_o`` is therefore in input LSB
 with the gain removed, and the rejection test compares it directly with
 ``MON_CFG.min_mag``.
 
+The RTL never forms P itself. With X = floor(``x_q[19]`` / 4), ``mag_o``
+equals floor((X x 159,188 + 2^(20+L)) / 2^(21+L)). The round stage reduces
+the shifted copies of X to a sum word and a carry word with three-to-two
+adders (``round_sum_q``, ``round_carry_q``), adds their bits below 2^20 and
+keeps only the carry out of them (``round_carry_in_q``). The output stage adds
+the upper 18 bits of both words, that carry and 2^L, and shifts the result
+right by 1 + L.
+
 Accuracy
 --------
 
@@ -434,11 +443,13 @@ across the ramp start it counts only the ramp cycles, so the idle part of the
 interval expects no advance. A rejection gap needs no special count, because
 n spans it.
 
-Only the low 34 bits of n x b reach v. Stage 2 therefore splits n into
-n[8:0], taken as unsigned, and n[17:9], taken as signed. It keeps the low
-34 bits of n[8:0] x b and the low 25 bits of n[17:9] x b. Stage 3 adds the
-second product, shifted up by 9 bits, to the first modulo 2^34. Every other output (first, rejected or ended)
-has n = 0 and a phase difference of 0, so e_s = 0. ``out_o`` carries the
+Only the low 34 bits of n x b reach v. Stage 2 forms n x b modulo 2^34 as
+a sum word and a carry word. Each bit of n adds one shifted row of b, and the
+sign bit of n, which weighs -2^17, adds the complement of b and a one at
+bit 17. The rows pass through three-to-two adders, and only the low 17 bits
+of the two words are added, keeping their carry. Stage 3 adds the upper
+17 bits of both words with that carry. Every other output (first, rejected or
+ended) has n = 0 and a phase difference of 0, so e_s = 0. ``out_o`` carries the
 phase and magnitude of every output, so rejected samples show their
 magnitude too.
 
@@ -489,15 +500,22 @@ Timing and area notes
 ---------------------
 
 Each iteration stage is one 23-bit add or subtract per word, chosen by the
-sign bit of the previous stage's y. Stage 0 holds a 17-bit negation and a
-6-bit leading-zero count, stage 1 a 3-level shifter. The round stage holds the
-constant multiply of a 20-bit x by an 18-bit constant and the 23-bit angle
-rounding. The output stage holds a 24-bit add and a 4-level shifter. In the
-unwrap, stage 1 holds two 18-bit subtractions side by side, stage 2 the two
-products of n, stage 3 a 34-bit add and stage 4 a 34-bit subtraction. No
-stage has more than one wide add or one multiply. Stage 2 multiplies the
-copy of ``CAL_BEAT_NOM`` taken in stage 1 rather than the port, because a
-product that starts at the port misses the clock by the input budget.
+sign bit of the previous stage's y. That sign reaches about 70 inputs, so
+each stage also registers its complement (``y_positive_q``), which chooses
+the x add, and the signed angle step of the next iteration
+(``angle_step_q``), so the angle add needs no choice at all. Stage 0 holds a
+17-bit negation and a 6-bit leading-zero count, stage 1 a 3-level shifter.
+The round stage holds the three-to-two adders of the gain multiply, a 20-bit
+add for their low carry and the 23-bit angle rounding. The output stage holds
+an 18-bit add of three words and a 3-level shifter. In the unwrap, stage 1
+holds two 18-bit subtractions side by side, stage 2 the three-to-two adders
+of n x b and a 17-bit add, stage 3 a 17-bit add and stage 4 a 34-bit
+subtraction. Synthesis builds every add and the last add of every multiply as
+a ripple carry, which takes about 55 ps a bit at the slow corner, so no stage
+carries a sum of more than about 24 bits through a multiply or of more than
+34 bits alone. Stage 2 multiplies the copy of ``CAL_BEAT_NOM`` taken in
+stage 1 rather than the port, because a product that starts at the port
+misses the clock by the input budget.
 
 References
 ----------

@@ -1,7 +1,5 @@
 // Pipelined vectoring CORDIC
 
-`include "imf_assert.svh"
-
 module imf_cordic
   import imf_pkg::*;
 #(
@@ -22,6 +20,8 @@ module imf_cordic
     output logic [      TagW-1:0] tag_o
 );
 
+  `include "imf_assert.svh"
+
   // Pipeline shape
   localparam int unsigned PreStages = 2;
   localparam int unsigned Stages = PreStages + Iterations;
@@ -41,8 +41,11 @@ module imf_cordic
   localparam int unsigned InvGainW = 18;
   localparam int unsigned MagFrac = 7;
   localparam int unsigned ProdDrop = Guard - MagDrop + InvGainW - MagFrac;
-  localparam int unsigned ProdW = MagInW + InvGainW - ProdDrop;
-  localparam int unsigned AmountW = $clog2(MagFrac + MaxShift + 1);
+  localparam int unsigned MagProdW = MagInW + InvGainW;
+  localparam int unsigned RoundLsb = ProdDrop + MagFrac - 1;
+  localparam int unsigned RoundW = MagProdW - RoundLsb;
+  localparam int unsigned Reductions = InvGainW - 2;
+  localparam int unsigned QueueDepth = InvGainW + 2 * Reductions;
 
   // Turn fraction of atan(2^-i), rounded to the angle LSB
   function automatic logic [ZW-1:0] atan_step(input int unsigned i);
@@ -63,6 +66,28 @@ module imf_cordic
 
   localparam logic [InvGainW-1:0] InvGain = inverse_gain();
 
+  // Multiply by the inverse gain into a sum word and a carry word
+  // Three-to-two adders take the shifted copies in turn, so no carry runs
+  // along the product here.
+  function automatic logic [1:0][MagProdW-1:0] gain_product(input logic [MagInW-1:0] value);
+    logic [QueueDepth-1:0][MagProdW-1:0] queue;
+    logic [  MagProdW-1:0]               left;
+    logic [  MagProdW-1:0]               middle;
+    logic [  MagProdW-1:0]               right;
+    queue = '0;
+    for (int b = 0; b < InvGainW; b++) begin
+      queue[b] = (MagProdW'(value) << b) & {MagProdW{InvGain[b]}};
+    end
+    for (int step = 0; step < Reductions; step++) begin
+      left                     = queue[3*step];
+      middle                   = queue[3*step+1];
+      right                    = queue[3*step+2];
+      queue[InvGainW+2*step]   = left ^ middle ^ right;
+      queue[InvGainW+2*step+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
+    end
+    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+  endfunction
+
   // Count leading zeros of a sign-change mask, capped at its width
   function automatic logic [ShiftW-1:0] count_shift(input logic [MaxShift-1:0] changes);
     logic [ShiftW-1:0] count;
@@ -76,18 +101,28 @@ module imf_cordic
   endfunction
 
   // Stage registers
-  logic                         valid_q       [    Stages];
-  logic signed [       XyW-1:0] x_q           [    Stages];
-  logic signed [       XyW-1:0] y_q           [    Stages];
-  logic        [        ZW-1:0] z_q           [    Stages];
-  logic        [    ShiftW-1:0] shift_q       [    Stages];
-  logic        [      TagW-1:0] tag_q         [    Stages];
+  logic                         valid_q          [    Stages];
+  logic signed [       XyW-1:0] x_q              [    Stages];
+  logic signed [       XyW-1:0] y_q              [    Stages];
+  logic        [        ZW-1:0] z_q              [    Stages];
+  logic        [    ShiftW-1:0] shift_q          [    Stages];
+  logic        [      TagW-1:0] tag_q            [    Stages];
 
-  logic        [        ZW-1:0] atan_table    [Iterations];
+  // Complement of the sign of y for the x adds, so that the sign bit itself
+  // drives only the y adds
+  logic                         y_positive_q     [    Stages];
+
+  // Signed angle step of each iteration, chosen one stage ahead so that the
+  // angle add needs no select
+  logic        [        ZW-1:0] angle_step_q     [Iterations];
+
+  logic        [        ZW-1:0] atan_table       [Iterations];
 
   logic                         round_valid_q;
   logic        [BeatPhaseW-1:0] round_phase_q;
-  logic        [     ProdW-1:0] round_prod_q;
+  logic        [    RoundW-1:0] round_sum_q;
+  logic        [    RoundW-1:0] round_carry_q;
+  logic                         round_carry_in_q;
   logic        [    ShiftW-1:0] round_shift_q;
   logic        [      TagW-1:0] round_tag_q;
 
@@ -144,6 +179,25 @@ module imf_cordic
     end
   end
 
+  // Form the next x and y of every iteration
+  logic signed [XyW-1:0] x_next[Iterations];
+  logic signed [XyW-1:0] y_next[Iterations];
+
+  always_comb begin
+    for (int i = 0; i < Iterations; i++) begin
+      if (y_positive_q[PreStages+i-1]) begin
+        x_next[i] = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
+      end else begin
+        x_next[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
+      end
+      if (!y_q[PreStages+i-1][XyW-1]) begin
+        y_next[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
+      end else begin
+        y_next[i] = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
+      end
+    end
+  end
+
   // Advance the valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,55 +227,62 @@ module imf_cordic
     end
 
     if (valid_q[0]) begin
-      x_q[1]     <= x_q[0] <<< shift_q[0];
-      y_q[1]     <= y_q[0] <<< shift_q[0];
-      z_q[1]     <= z_q[0];
-      shift_q[1] <= shift_q[0];
-      tag_q[1]   <= tag_q[0];
+      x_q[1]          <= x_q[0] <<< shift_q[0];
+      y_q[1]          <= y_q[0] <<< shift_q[0];
+      z_q[1]          <= z_q[0];
+      y_positive_q[1] <= !y_q[0][XyW-1];
+      angle_step_q[0] <= y_q[0][XyW-1] ? -atan_table[0] : atan_table[0];
+      shift_q[1]      <= shift_q[0];
+      tag_q[1]        <= tag_q[0];
     end
 
     for (int i = 0; i < Iterations; i++) begin
       if (valid_q[PreStages+i-1]) begin
-        if (!y_q[PreStages+i-1][XyW-1]) begin
-          x_q[PreStages+i] <= x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
-          y_q[PreStages+i] <= y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
-          z_q[PreStages+i] <= z_q[PreStages+i-1] + atan_table[i];
-        end else begin
-          x_q[PreStages+i] <= x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
-          y_q[PreStages+i] <= y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
-          z_q[PreStages+i] <= z_q[PreStages+i-1] - atan_table[i];
+        x_q[PreStages+i]          <= x_next[i];
+        y_q[PreStages+i]          <= y_next[i];
+        z_q[PreStages+i]          <= z_q[PreStages+i-1] + angle_step_q[i];
+        y_positive_q[PreStages+i] <= !y_next[i][XyW-1];
+        shift_q[PreStages+i]      <= shift_q[PreStages+i-1];
+        tag_q[PreStages+i]        <= tag_q[PreStages+i-1];
+        if (i + 1 < Iterations) begin
+          angle_step_q[i+1] <= y_next[i][XyW-1] ? -atan_table[i+1] : atan_table[i+1];
         end
-        shift_q[PreStages+i] <= shift_q[PreStages+i-1];
-        tag_q[PreStages+i]   <= tag_q[PreStages+i-1];
       end
     end
   end
 
   // Round the angle and scale the magnitude by the inverse gain
-  logic [         MagInW-1:0] mag_in;
-  logic [MagInW+InvGainW-1:0] mag_prod;
+  // The product stays a sum and a carry word. Only the bits below the
+  // rounding position are added here, and only their carry is kept.
+  logic [MagInW-1:0]               mag_in;
+  logic [       1:0][MagProdW-1:0] mag_words;
+  logic [RoundLsb:0]               mag_low;
 
-  assign mag_in   = x_q[Last][XyW-2:MagDrop];
-  assign mag_prod = mag_in * InvGain;
+  assign mag_in    = x_q[Last][XyW-2:MagDrop];
+  assign mag_words = gain_product(mag_in);
+  assign mag_low   = {1'b0, mag_words[0][RoundLsb-1:0]} + {1'b0, mag_words[1][RoundLsb-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (valid_q[Last]) begin
-      round_phase_q <= BeatPhaseW'((z_q[Last] + (ZW'(1) << (AngleGuard - 1))) >> AngleGuard);
-      round_prod_q  <= ProdW'(mag_prod >> ProdDrop);
-      round_shift_q <= shift_q[Last];
-      round_tag_q   <= tag_q[Last];
+      round_phase_q    <= BeatPhaseW'((z_q[Last] + (ZW'(1) << (AngleGuard - 1))) >> AngleGuard);
+      round_sum_q      <= mag_words[0][MagProdW-1:RoundLsb];
+      round_carry_q    <= mag_words[1][MagProdW-1:RoundLsb];
+      round_carry_in_q <= mag_low[RoundLsb];
+      round_shift_q    <= shift_q[Last];
+      round_tag_q      <= tag_q[Last];
     end
   end
 
   // Undo the normalization shift with rounding
-  logic [ProdW-1:0] mag_rounded;
+  logic [RoundW:0] mag_rounded;
 
-  assign mag_rounded = round_prod_q + (ProdW'(1) << (AmountW'(MagFrac - 1) + AmountW'(round_shift_q)));
+  assign mag_rounded = {1'b0, round_sum_q} + {1'b0, round_carry_q} + (RoundW + 1)'(round_carry_in_q)
+      + ((RoundW + 1)'(1) << round_shift_q);
 
   always_ff @(posedge clk_i) begin
     if (round_valid_q) begin
       out_phase_q <= round_phase_q;
-      out_mag_q   <= MagW'(mag_rounded >> (AmountW'(MagFrac) + AmountW'(round_shift_q)));
+      out_mag_q   <= MagW'(mag_rounded >> ((ShiftW + 1)'(1) + (ShiftW + 1)'(round_shift_q)));
       out_tag_q   <= round_tag_q;
     end
   end

@@ -1,7 +1,5 @@
 // Linearity monitor
 
-`include "imf_assert.svh"
-
 module imf_mon
   import imf_pkg::*;
 (
@@ -21,6 +19,8 @@ module imf_mon
     output logic                       flag_o
 );
 
+  `include "imf_assert.svh"
+
   // Pipeline shape
   localparam int unsigned CordicIterations = 18;
   localparam int unsigned CordicLatency = 2 + CordicIterations + 2;
@@ -37,10 +37,38 @@ module imf_mon
   localparam int unsigned RunW = MaxGapW + 1;
   localparam int unsigned PosW = KW - 1;
   localparam int unsigned DevW = BeatPhaseW + BeatNomFracW;
-  localparam int unsigned LowCycleW = KW / 2;
-  localparam int unsigned HighCycleW = KW - LowCycleW;
-  localparam int unsigned LowProdW = LowCycleW + 1 + BeatNomW;
-  localparam int unsigned HighProdW = HighCycleW + BeatNomW;
+  localparam int unsigned LowDevW = DevW / 2;
+  localparam int unsigned HighDevW = DevW - LowDevW;
+  localparam int unsigned Rows = KW + 1;
+  localparam int unsigned Reductions = Rows - 2;
+  localparam int unsigned QueueDepth = Rows + 2 * Reductions;
+
+  // Multiply n by the advance, modulo 2^34, into a sum word and a carry word
+  // Row KW-1 carries the negative weight of the sign of n as the complement
+  // of the advance, and row KW adds the one that completes the negation.
+  function automatic logic [1:0][DevW-1:0] advance_product(
+      input logic signed [KW-1:0] count, input logic signed [BeatNomW-1:0] advance);
+    logic [QueueDepth-1:0][DevW-1:0] queue;
+    logic [      DevW-1:0]           advance_word;
+    logic [      DevW-1:0]           left;
+    logic [      DevW-1:0]           middle;
+    logic [      DevW-1:0]           right;
+    queue        = '0;
+    advance_word = DevW'(advance);
+    for (int row = 0; row < KW - 1; row++) begin
+      queue[row] = (advance_word << row) & {DevW{count[row]}};
+    end
+    queue[KW-1] = (~advance_word << (KW - 1)) & {DevW{count[KW-1]}};
+    queue[KW]   = DevW'(count[KW-1]) << (KW - 1);
+    for (int step = 0; step < Reductions; step++) begin
+      left                 = queue[3*step];
+      middle               = queue[3*step+1];
+      right                = queue[3*step+2];
+      queue[Rows+2*step]   = left ^ middle ^ right;
+      queue[Rows+2*step+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
+    end
+    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+  endfunction
 
   // Tags that travel with a sample
   typedef struct packed {
@@ -258,37 +286,36 @@ module imf_mon
     end
   end
 
-  // Stage 2: multiply the two halves of n by the nominal advance
+  // Stage 2: multiply n by the nominal advance
   // Multiply the copy of the advance taken in stage 1, because a product that
-  // starts at the port misses the clock by the input budget. Only the low 34
-  // bits of the advance count, so the upper bits of both products are dropped.
-  logic                              prod_valid_q;
-  imf_mon_out_t                      prod_out_q;
-  logic         [    BeatPhaseW-1:0] prod_diff_q;
-  logic         [          DevW-1:0] prod_low_q;
-  logic         [DevW-LowCycleW-1:0] prod_high_q;
-  logic         [     LowCycleW-1:0] cycles_low;
-  logic signed  [    HighCycleW-1:0] cycles_high;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed  [      LowProdW-1:0] low_product;
-  logic signed  [     HighProdW-1:0] high_product;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // starts at the port misses the clock by the input budget. A whole product
+  // misses it too, so stage 2 keeps it as a sum and a carry word and adds only
+  // their low half. Only the low 34 bits of the advance count.
+  logic                                    prod_valid_q;
+  imf_mon_out_t                            prod_out_q;
+  logic         [BeatPhaseW-1:0]           prod_diff_q;
+  logic         [           1:0][DevW-1:0] prod_words;
+  logic         [     LowDevW:0]           prod_low;
+  logic         [   LowDevW-1:0]           prod_low_q;
+  logic                                    prod_carry_in_q;
+  logic         [  HighDevW-1:0]           prod_sum_q;
+  logic         [  HighDevW-1:0]           prod_carry_q;
 
-  assign cycles_low   = gap_n_q[LowCycleW-1:0];
-  assign cycles_high  = gap_n_q[KW-1:LowCycleW];
-  assign low_product  = $signed({1'b0, cycles_low}) * gap_beat_q;
-  assign high_product = cycles_high * gap_beat_q;
+  assign prod_words = advance_product(gap_n_q, gap_beat_q);
+  assign prod_low   = {1'b0, prod_words[0][LowDevW-1:0]} + {1'b0, prod_words[1][LowDevW-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (gap_valid_q) begin
-      prod_out_q  <= gap_out_q;
-      prod_diff_q <= gap_diff_q;
-      prod_low_q  <= low_product[DevW-1:0];
-      prod_high_q <= high_product[DevW-LowCycleW-1:0];
+      prod_out_q      <= gap_out_q;
+      prod_diff_q     <= gap_diff_q;
+      prod_low_q      <= prod_low[LowDevW-1:0];
+      prod_carry_in_q <= prod_low[LowDevW];
+      prod_sum_q      <= prod_words[0][DevW-1:LowDevW];
+      prod_carry_q    <= prod_words[1][DevW-1:LowDevW];
     end
   end
 
-  // Stage 3: join the halves into the expected advance
+  // Stage 3: add the high half into the expected advance
   logic                          expect_valid_q;
   imf_mon_out_t                  expect_out_q;
   logic         [BeatPhaseW-1:0] expect_diff_q;
@@ -298,7 +325,7 @@ module imf_mon
     if (prod_valid_q) begin
       expect_out_q  <= prod_out_q;
       expect_diff_q <= prod_diff_q;
-      expect_q      <= {prod_high_q, LowCycleW'(0)} + prod_low_q;
+      expect_q      <= {prod_sum_q + prod_carry_q + HighDevW'(prod_carry_in_q), prod_low_q};
     end
   end
 
