@@ -23,7 +23,6 @@ module imf_evt
   // Delay line
   imf_rec_t              delay_q       [LeadD];
   imf_rec_t              due;
-  logic                  pending_start;
 
   // Outputs
   logic                  chirp_start_q;
@@ -113,19 +112,23 @@ module imf_evt
   assign chirp_ctr_o   = chirp_ctr_q;
 
   // Look for a newer chirp start behind the one being consumed
+`ifndef SYNTHESIS
+  logic pending_start;
+
   always_comb begin
     pending_start = rec_i.chirp_start;
     for (int i = 0; i < LeadD - 2; i++) begin
       pending_start = pending_start || delay_q[i].chirp_start;
     end
   end
+`endif
 
-  `IMF_ASSERT_STB(FrameIncReady_A, frame_inc_q == frame_ctr_q + 1)
-  `IMF_ASSERT_STB(ChirpIncReady_A, chirp_inc_q == chirp_ctr_q + 1)
-  `IMF_ASSERT_STB(HoldNotOverwritten_A, due.chirp_start |-> !pending_start)
-  `IMF_ASSERT(OutputsMatchRecord_A,
+  `IMF_ASSERT_STB(FrameIncReady, frame_inc_q == frame_ctr_q + 1)
+  `IMF_ASSERT_STB(ChirpIncReady, chirp_inc_q == chirp_ctr_q + 1)
+  `IMF_ASSERT_STB(HoldNotOverwritten, due.chirp_start |-> !pending_start)
+  `IMF_ASSERT(OutputsMatchRecord,
               chirp_start_o == out_rec_o.chirp_start && adc_valid_o == out_rec_o.adc)
-  `IMF_ASSERT(TxOnlyInRamp_A, out_rec_o.phase != PhaseRamp |-> tx_en_o == '0)
-  `IMF_ASSERT_KNOWN(OutRecKnown_A, out_rec_o)
+  `IMF_ASSERT(TxOnlyInRamp, out_rec_o.phase != PhaseRamp |-> tx_en_o == '0)
+  `IMF_ASSERT_KNOWN(OutRecKnown, out_rec_o)
 
 endmodule

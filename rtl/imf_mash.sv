@@ -1,7 +1,5 @@
 // MASH 1-1-1 modulator
 
-`include "imf_assert.svh"
-
 module imf_mash
   import imf_pkg::*;
 (
@@ -14,6 +12,8 @@ module imf_mash
     output logic          [ModW-1:0] div_mod_o,
     output logic                     flag_range_o
 );
+
+  `include "imf_assert.svh"
 
   // Pipeline depths in PFD edges after lead edge L
   localparam int unsigned InEdge = RampLat + PdLat + 1;
@@ -230,15 +230,15 @@ module imf_mash
   assign flag_range_o = flag_q;
 
   // Check the strobe spacing the free-running sums, combine and clamp rely on
-  `IMF_ASSERT(StbSpacingA, pfd_stb_i |=> !pfd_stb_i ##1 !pfd_stb_i)
-  `IMF_ASSERT_STB(SumsReadyA, {add1_q, add2_q, add3_q} == {add1_d, add2_d, add3_d})
-  `IMF_ASSERT(SeedNonzeroA, seed_load_i |-> cfg_i.seed != '0)
-  `IMF_ASSERT(LfsrNonzeroA, lfsr_q != '0)
-  `IMF_ASSERT_KNOWN(CarryKnownA, {carry1_q, carry2_q, carry3_q})
-  `IMF_ASSERT(NoiseRangeA, int'(noise) >= -3 && int'(noise) <= 4)
-  `IMF_ASSERT_KNOWN(DivModKnownA, div_mod_o)
-  `IMF_COVER(ClampC, pfd_stb_i && clamp_q)
-  `IMF_COVER(DitherC, pfd_stb_i && dither_q[DitherDepth-1])
+  `IMF_ASSERT(StbSpacing, pfd_stb_i |=> !pfd_stb_i ##1 !pfd_stb_i)
+  `IMF_ASSERT_STB(SumsReady, {add1_q, add2_q, add3_q} == {add1_d, add2_d, add3_d})
+  `IMF_ASSERT(SeedNonzero, seed_load_i |-> cfg_i.seed != '0)
+  `IMF_ASSERT(LfsrNonzero, lfsr_q != '0)
+  `IMF_ASSERT_KNOWN(CarryKnown, {carry1_q, carry2_q, carry3_q})
+  `IMF_ASSERT(NoiseRange, int'(noise) >= -3 && int'(noise) <= 4)
+  `IMF_ASSERT_KNOWN(DivModKnown, div_mod_o)
+  `IMF_COVER(ClampSeen, pfd_stb_i && clamp_q)
+  `IMF_COVER(DitherSeen, pfd_stb_i && dither_q[DitherDepth-1])
 
 `ifndef SYNTHESIS
   // Keep the history of u, d and a3 for the invariant
@@ -268,7 +268,7 @@ module imf_mash
                + 3 * longint'(hist_acc3_q[1]) - longint'(hist_acc3_q[2]));
   end
 
-  `IMF_ASSERT_STB(InvariantA, clamp_q || inv_lhs == inv_rhs)
+  `IMF_ASSERT_STB(Invariant, clamp_q || inv_lhs == inv_rhs)
 `endif
 
 endmodule
