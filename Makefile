@@ -31,6 +31,8 @@ COVERAGE_EXCLUDE := $(IMF_ROOT)/dv/coverage/exclusions.txt
 MUTANT_TABLE := $(IMF_ROOT)/dv/mutants/mutants.tsv
 # Rows run by make mutants, all when empty
 MUTANT_IDS ?=
+# Options of the draw, such as --add or --relocate once the table exists
+MUTANT_DRAW_ARGS ?=
 
 .DEFAULT_GOAL := help
 
@@ -71,7 +73,7 @@ regs-h-check:
 # Mutant table
 mutants-draw:
 	$(PYTHON) $(IMF_ROOT)/scripts/mutants_draw.py --rtl $(IMF_ROOT)/rtl \
-	  --tests $(IMF_ROOT)/dv/tests --table $(MUTANT_TABLE)
+	  --tests $(IMF_ROOT)/dv/tests --table $(MUTANT_TABLE) $(MUTANT_DRAW_ARGS)
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage \

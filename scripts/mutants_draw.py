@@ -13,6 +13,7 @@ import tempfile
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 SKIP_FILES = {"imf_pkg.sv", "imf_top.sv"}
 SEED = "imphal-fmcw-mutants"
+REMOVED = "removed"
 
 CONTROL = re.compile(r"\b(if|case|unique|priority)\b|_state|state_|\w+_en\b|"
                      r"\ben\b|_valid|_req\b|_ack\b|_gnt\b|_stb\b|_busy|_pend|"
@@ -221,6 +222,53 @@ def pick_test(file, names):
     return top[0] if top else ""
 
 
+def kind_of(text):
+    """Control or datapath, by the same rule as the draw."""
+    code = text.split("//")[0].rstrip()
+    return "control" if CONTROL.search(code) else "datapath"
+
+
+def relocate(rows, root):
+    """Point each active row at the line that now holds its old text.
+
+    A row keeps its line while that line still holds the text. Otherwise it
+    moves to the one line of the same file that holds exactly that text. No
+    such line, or more than one, means the line is gone and the row leaves
+    the active table with a status that says so.
+    """
+    for row in rows:
+        if row["status"].startswith(REMOVED):
+            continue
+        path = os.path.join(root, row["file"])
+        if not os.path.isfile(path):
+            row["status"] = f"{REMOVED}: line gone, {row['file']} is missing"
+            print(f"mutants: {row['id']} removed, {row['file']} is missing")
+            continue
+        with open(path) as handle:
+            lines = [text.strip() for text in handle.read().splitlines()]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+        if len(matches) == 1:
+            print(f"mutants: {row['id']} moved from {row['file']}:{number} "
+                  f"to line {matches[0]}")
+            row["line"] = str(matches[0])
+        else:
+            found = "is no longer there" if not matches else \
+                f"stands on {len(matches)} lines"
+            row["status"] = f"{REMOVED}: line gone, the old text {found}"
+            print(f"mutants: {row['id']} removed, the old text of "
+                  f"{row['file']}:{number} {found}")
+
+
+def write_table(path, rows):
+    with open(path, "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw the mutant table")
     parser.add_argument("--rtl", required=True)
@@ -228,13 +276,19 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true",
-                        help="append rows on lines not drawn before")
+                        help="relocate the rows, then append rows on lines "
+                        "not drawn before until the active rows number "
+                        "--count again")
+    parser.add_argument("--relocate", action="store_true",
+                        help="only move rows to the line that now holds their "
+                        "old text, and mark rows whose line is gone")
     args = parser.parse_args()
+    root = os.path.dirname(os.path.abspath(args.rtl))
 
     # Keep earlier draws
     rows = []
     if os.path.isfile(args.table):
-        if not args.add:
+        if not (args.add or args.relocate):
             print(f"mutants: {args.table} exists; later draws only add rows "
                   f"(--add)")
             return 1
@@ -242,7 +296,20 @@ def main():
             lines = handle.read().splitlines()
         rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]
                 if line.strip()]
-    taken = {(r["file"], int(r["line"])) for r in rows}
+    elif args.relocate:
+        print(f"mutants: no table {args.table} to relocate")
+        return 1
+
+    # Follow moved lines and retire rows whose line is gone
+    relocate(rows, root)
+    active = [r for r in rows if not r["status"].startswith(REMOVED)]
+    print(f"mutants: {len(active)} active rows, "
+          f"{len(rows) - len(active)} removed")
+    if args.relocate:
+        write_table(args.table, rows)
+        print(f"mutants: wrote {len(rows)} rows to {args.table}")
+        return 0
+    taken = {(r["file"], int(r["line"])) for r in active}
     draw = len(rows) // args.count
 
     # Draw half control and half datapath lines
@@ -253,18 +320,23 @@ def main():
     control, data = candidates(args.rtl)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
     half = args.count // 2
+    have = {"control": 0, "datapath": 0}
+    for row in active:
+        have[kind_of(row["old"])] += 1
     chosen = []
     for kind, pool, ops, want in (("control", control, CONTROL_OPS, half),
                                   ("datapath", data, DATA_OPS,
                                    args.count - half)):
+        want = max(want - have[kind], 0)
         pool = [r for r in pool if (r[0], r[1]) not in taken]
         picked = shuffled(pool, f"{kind}:{draw}")[:want]
         if len(picked) < want:
             print(f"mutants: only {len(picked)} {kind} lines left")
             return 1
+        print(f"mutants: drawing {want} {kind} lines")
         chosen += [(kind, ops, row) for row in picked]
 
-    # Apply one operator to each line
+    # Apply one operator to each line, numbering on after every earlier row
     for kind, ops, (file, number, text) in chosen:
         index = len(rows)
         new = None
@@ -282,10 +354,7 @@ def main():
                      "status": "not run"})
         print(f"mutants: M{index + 1:02d} {kind:8s} {file}:{number}")
 
-    with open(args.table, "w") as handle:
-        handle.write("\t".join(COLUMNS) + "\n")
-        for row in rows:
-            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+    write_table(args.table, rows)
     print(f"mutants: wrote {len(rows)} rows to {args.table}")
     return 0
 

@@ -12,6 +12,7 @@ import time
 
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 SKIPPED = ("equivalent", "waived")
+REMOVED = "removed"
 MAX_WAIVED = 2
 
 
@@ -106,6 +107,10 @@ def main():
               f"mutants-draw and commit it first")
         return 1
     rows = read_table(args.table)
+    removed = [r for r in rows if r["status"].startswith(REMOVED)]
+    rows = [r for r in rows if not r["status"].startswith(REMOVED)]
+    print(f"mutants: {len(rows)} active rows, {len(removed)} removed "
+          f"({', '.join(r['id'] for r in removed) or 'none'})", flush=True)
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     waived = [r for r in rows if r["status"].startswith(SKIPPED)]
@@ -174,7 +179,7 @@ def main():
         table = read_table(args.table)
         for row in table:
             if row["id"] in results and \
-                    not row["status"].startswith(SKIPPED):
+                    not row["status"].startswith(SKIPPED + (REMOVED,)):
                 row["status"] = results[row["id"]]
         with open(args.table, "w") as handle:
             handle.write("\t".join(COLUMNS) + "\n")
