@@ -3,9 +3,7 @@ MASH modulator
 
 ``imf_mash`` turns the corrected FCW into the divider modulus. It implements
 the recurrence of the *Modulator* section of the interface specification
-bit-exactly, with a latency of ``MashLat`` = 5 PFD cycles. This note tells you
-how the pipeline is laid out, how samples line up inside it, and what it does
-after reset, so that you can model it cycle by cycle.
+bit-exactly, with a latency of ``MashLat`` = 5 PFD cycles.
 
 Pipeline
 --------

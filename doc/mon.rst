@@ -7,9 +7,7 @@ A sample is registered at arrival together with the tags of the output-timeline
 record, passes a pipelined circular vectoring CORDIC (``imf_cordic``) and then
 a four-stage unwrap that compares its phase with the last accepted phase of
 the same chirp. The rules that are visible at the ports are in the
-interface specification, section *Linearity monitor*. This document describes
-how the unit meets them, the fixed-point formats inside the CORDIC, and the
-error bounds that the unit testbench checks.
+interface specification, section *Linearity monitor*.
 
 Pipeline
 --------
