@@ -293,6 +293,12 @@ module imf_cordic
   assign tag_o   = out_tag_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  logic [MagProdW-1:0] mag_product_ref;
+
+  assign mag_product_ref = mag_in * InvGain;
+`endif
+
   `IMF_SETTLED(settled, Latency)
 
   // The end-to-end checks look back Latency clocks, which Verilator flags as costly.
@@ -301,6 +307,7 @@ module imf_cordic
                                 (tag_i, Latency))
   `IMF_ASSERT(SampleReachesOutput, settled && $past(valid_i, Latency) |-> valid_o)
   /* verilator lint_on TICKCOUNT */
+  `IMF_ASSERT(GainWordsAddUp, valid_q[Last] |-> mag_words[0] + mag_words[1] == mag_product_ref)
   `IMF_ASSERT_KNOWN(ValidKnown, valid_o)
   `IMF_ASSERT(OutputKnown, valid_o |-> !$isunknown({phase_o, mag_o, tag_o}))
 

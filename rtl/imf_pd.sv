@@ -582,6 +582,12 @@ module imf_pd
 
   // Invariants
 `ifndef SYNTHESIS
+  logic [ProdW-1:0] prod_ref;
+
+  assign prod_ref = ProdW'(c_diff_q * $signed({1'b0, c_frac_q}));
+`endif
+
+`ifndef SYNTHESIS
   logic [NumProfiles-1:0] swapped_in_chirp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -615,6 +621,8 @@ module imf_pd
   `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
   `IMF_ASSERT(NoSwapInsideWindow, |swap_apply && slot0_q |-> !win0)
   `IMF_ASSERT(CorrFitsTable, d_win_q |-> corr_wide[DiffW-1] == corr_wide[PdW-1])
+  `IMF_ASSERT(ProductWordsAddUp, !$isunknown({c_diff_q, c_frac_q})
+                                 |-> prod_words[0] + prod_words[1] == prod_ref)
   `IMF_ASSERT(BusAckOneClock, rsp_q.ack |=> !rsp_q.ack)
   `IMF_ASSERT(CalWriteShadowOnly, cal_o.wr_gnt |-> !pend_q[cal_i.profile])
   `IMF_ASSERT_STB(SlotPhase, !slot0_q && !slot1_q)
