@@ -5,6 +5,7 @@ task automatic mut_test_dispatch(input string name, output bit found);
   case (name)
     "mut_pd_short_ramp": mut_test_pd_short_ramp();
     "mut_cal_smooth_wide": mut_test_cal_smooth_wide();
+    "mut_start_underflow": mut_test_start_underflow();
     default: found = 1'b0;
   endcase
 endtask
@@ -54,6 +55,58 @@ task automatic mut_test_pd_short_ramp();
     clear_flags();
   end
   disarm();
+endtask
+
+// Start word that saturates below zero
+// The saturated start is FCW 0, so N is 0 and a negative noise value would clamp the modulus and
+// set the same range flag. The test therefore parks on an integer word at a moment when the first
+// two accumulators are zero, which keeps every modulus at exactly N.
+task automatic mut_test_start_underflow();
+  tb_profile_t prof;
+  bit zeroed;
+  int attempts;
+  set_watchdog(2_000_000);
+
+  $display("start underflow: park on an integer word with the modulator residues at zero");
+  zeroed = 1'b0;
+  attempts = 0;
+  while (!zeroed && attempts < 300) begin
+    reset_dut(4);
+    wait_clk(attempts);
+    apb_write(RegPark, {1'b0, 7'd118, 24'd0});
+    wait_pfd(12);
+    zeroed = (model.mash.acc1 == 0) && (model.mash.acc2 == 0);
+    attempts++;
+  end
+  if (!zeroed) begin
+    tb_error("no park write left the first two accumulators at zero");
+    return;
+  end
+  $display("  residues at zero after %0d attempts", attempts);
+
+  apb_write(RegModLimits, {16'd0, 8'd255, 8'd0});
+  prof = short_profile();
+  prof.start = {7'd0, 24'h000100};
+  prof.slope = 32'd0;
+  prof.ret_step = 32'd0;
+  write_profile(0, prof);
+  write_chirp(0, 16'hFFFE, 8'd0, 8'd0, 3'd0);
+  write_pcode(0, random_pcode());
+  write_frame(0, 0, 2, 1);
+  commit();
+  clear_flags();
+  model.range_events = 0;
+  model.clamp_events = 0;
+
+  $display("start underflow: start 0x100 x 2^8 with offset -2 x 2^16, limits 0 to 255");
+  arm();
+  run_frames(1, 20_000);
+  check_flags("underflowing start");
+  if (model.range_events == 0) tb_error("the model saw no saturated start word");
+  if (model.clamp_events != 0)
+    tb_error($sformatf("%0d clamped moduli also set the range flag", model.clamp_events));
+  $display("  %0d saturated start words, %0d clamped moduli", model.range_events,
+           model.clamp_events);
 endtask
 
 `ifdef IMF_TB_NO_CAL
