@@ -118,8 +118,9 @@ Predistortion
 Each profile's index step is computed by firmware, so the window position
 advances by one add per cycle and needs no divider. In a PFD cycle the unit
 reads T[i] and T[i+1] from the RAM of the profile's active bank in two slots,
-interpolates with a 19 x 10 multiply in its own clock stage and adds the
-correction at FCW bit 10 with saturation. RAM b holds bank b of every
+interpolates with a 19 x 10 multiply, kept as a sum and a carry word in one
+clock stage and added to T[i] in the next, and adds the correction at FCW
+bit 10 with saturation. RAM b holds bank b of every
 profile, so a profile's active and shadow banks are always in different RAMs,
 and the calibration engine can read the active bank and write the shadow bank
 in the same clock. Bus and calibration accesses use the slots that
