@@ -395,7 +395,7 @@ package imf_cal_model_pkg;
 
     // Ramp of a chirp of the calibrated profile ended, 1 when it ends a pass
     function bit chirp_end(int chirp, int active[PdEntries], output imf_cal_pass_t pass);
-      pass = '{default: 0};
+      pass = '{result: CalPassDiscarded, default: 0};
       if (state != StateCount || !in_pass(chirp)) return 0;
       counted++;
       if (counted < chirps_per_pass()) return 0;
@@ -405,7 +405,7 @@ package imf_cal_model_pkg;
 
     // Pass end
     function void evaluate(int active[PdEntries], output imf_cal_pass_t pass);
-      pass = '{default: 0};
+      pass = '{result: CalPassDiscarded, default: 0};
       pass.profile = cfg.profile;
       pass.count = count;
       pass.square_sum = square_sum;

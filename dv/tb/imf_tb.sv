@@ -330,7 +330,7 @@ module imf_tb;
 
     if (check_evt_en) begin
       if (cycle >= LeadD) e = model.lead_expect(cycle - LeadD);
-      else e = '{default: 0};
+      else e = '{phase: PhaseOff, default: 0};
       if (chirp_start !== e.chirp_start) begin
         start_errors++;
         if (start_errors <= ReportLimit)

@@ -4,7 +4,7 @@
 function automatic imf_mon_rec_t out_record(longint cycle);
   imf_mon_rec_t rec;
   imf_expect_t e;
-  rec = '{default: 0};
+  rec = '{phase: PhaseOff, default: 0};
   rec.phase = PhaseOff;
   if (cycle < LeadD) return rec;
   e = model.lead_expect(cycle - LeadD);
