@@ -3,11 +3,29 @@
 package imf_model_pkg;
 
   import imf_pkg::*;
+  import imf_mon_model_pkg::*;
+  import imf_cal_model_pkg::*;
 
   localparam longint FcwLimit = (longint'(1) << FcwW) - 1;
   localparam int unsigned RingSize = 64;
   localparam int CommitGap = 4;
   localparam int CommitSlack = 8;
+  localparam int CalOutsideApply = 4;
+  localparam int MonFlagSlack = 4;
+
+  // Latest engine swap request after the ramp end of a pass, in clocks: the monitor and event
+  // delay (27), drain (2), division (49), root (25), decision (1), the update bound of the
+  // specification (900) and the request register (1). Each bus access to a bank RAM adds one.
+  localparam int CalRequestLatest = MonPipeLat + 2 + 49 + 25 + 1 + 900 + 1;
+
+  // A pass without an update ends after its ramp end at the count check (discarded) or at the
+  // decision (frozen or diverged), in clocks. A chirp of the profile that starts in the output
+  // timeline by then does not count for the next pass. The specification gives no clock for the
+  // end of a pass, so the count of a chirp that starts within CalDecisionEnd of such a ramp end
+  // stays open, and the status fields go unchecked until a swap, enable, retarget or commit
+  // starts the count again.
+  localparam int CalDiscardEnd = MonPipeLat + 2;
+  localparam int CalDecisionEnd = MonPipeLat + 2 + 49 + 25 + 1;
 
   // Expected values of one lead cycle
   typedef struct {
@@ -20,7 +38,55 @@ package imf_model_pkg;
     bit adc_valid;
     bit [PcodeW-1:0] tx_phase;
     bit in_frame;
+    imf_phase_e phase;
+    int unsigned profile;
+    longint k;
+    longint unsigned serial;
+    bit has_alt;
+    int unsigned alt_modulus;
+    int unsigned fork_id;
   } imf_expect_t;
+
+  // Modulator registers
+  typedef struct {
+    longint acc1;
+    longint acc2;
+    longint acc3;
+    int carry2_d1;
+    int carry3_d1;
+    int carry3_d2;
+  } imf_mash_state_t;
+
+  // Swap request of the calibration engine, made at a clock between early and late
+  typedef struct {
+    int unsigned profile;
+    longint early;
+    longint late;
+    longint access_base;
+  } imf_cal_swap_t;
+
+  // Engine input, handed over in clock order
+  typedef enum int {
+    CalEvSettings,
+    CalEvCommit,
+    CalEvTouch,
+    CalEvSwap,
+    CalEvChirpStart,
+    CalEvSample,
+    CalEvRampEnd,
+    CalEvPassEnd
+  } imf_cal_event_e;
+
+  typedef struct {
+    imf_cal_event_e kind;
+    longint clk;
+    longint unsigned order;
+    int unsigned profile;
+    longint unsigned serial;
+    longint ramp_end_clk;
+    imf_cal_model_cfg_t cfg;
+    imf_cal_sample_t sample;
+  } imf_cal_event_t;
 
   // One chirp as the sequencer runs it
   class imf_chirp_txn;
@@ -151,12 +217,7 @@ package imf_model_pkg;
     longint ret_value;
 
     // Modulator
-    longint acc1;
-    longint acc2;
-    longint acc3;
-    int carry2_d1;
-    int carry3_d1;
-    int carry3_d2;
+    imf_mash_state_t mash;
     bit [LfsrW-1:0] lfsr;
     bit seed_load;
     bit [LfsrW-1:0] seed_value;
@@ -175,7 +236,41 @@ package imf_model_pkg;
     longint last_activity;
     string notes[$];
 
+    // Calibration chain: monitor, engine swap requests and the open fork between two swap
+    // boundaries
+    imf_mon_model mon;
+    longint now_clk;
+    longint unsigned chirp_serial;
+    imf_cal_model cal;
+    imf_cal_event_t cal_events[$];
+    longint unsigned cal_event_order;
+    longint cal_window_end;
+    longint cal_pass_end_clk;
+    bit cal_count_open;
+    bit cal_swap_guessed;
+    longint unsigned pd_bus_accesses;
+    imf_phase_e out_phase_prev;
+    longint unsigned cal_passes_seen;
+    bit cal_trace;
+    longint unsigned cal_reads_checked;
+    longint unsigned cal_reads_unsettled;
+    longint unsigned cal_updates_seen;
+    imf_cal_swap_t cal_swaps[$];
+    imf_cal_swap_t fork_req;
+    bit fork_open;
+    int unsigned fork_count;
+    int unsigned fork_profile;
+    longint fork_lead;
+    longint fork_clk;
+    bit fork_alt_bank;
+    imf_mash_state_t fork_mash;
+    bit fork_choice[int unsigned];
+    longint unsigned fork_primary;
+    longint unsigned fork_alternate;
+    longint unsigned fork_undecided;
+
     function new();
+      cal_trace = $test$plusargs("CAL_TRACE");
       reset();
     endfunction
 
@@ -246,18 +341,13 @@ package imf_model_pkg;
       fcw_prev = fcw_hold;
       ret_value = fcw_hold;
 
-      acc1 = 0;
-      acc2 = 0;
-      acc3 = 0;
-      carry2_d1 = 0;
-      carry3_d1 = 0;
-      carry3_d2 = 0;
+      mash = '{default: 0};
       lfsr = SeedReset;
       seed_load = 0;
       seed_value = '0;
 
       phase_hold = '0;
-      foreach (ring[i]) ring[i] = '{default: 0};
+      foreach (ring[i]) ring[i] = '{phase: PhaseOff, default: 0};
       last_lead = -1;
       frame_ctr = 0;
       chirp_ctr = 0;
@@ -267,6 +357,32 @@ package imf_model_pkg;
       clamp_events = 0;
       pd_unknown_reads = 0;
       last_activity = 0;
+
+      if (mon == null) mon = new();
+      mon.reset();
+      if (cal == null) cal = new();
+      cal.reset();
+      cal_events.delete();
+      cal_event_order = 0;
+      cal_window_end = -1;
+      cal_pass_end_clk = -1000;
+      cal_count_open = 0;
+      cal_swap_guessed = 0;
+      pd_bus_accesses = 0;
+      out_phase_prev = PhaseOff;
+      cal_passes_seen = 0;
+      cal_reads_checked = 0;
+      cal_reads_unsettled = 0;
+      cal_updates_seen = 0;
+      now_clk = 0;
+      chirp_serial = 0;
+      cal_swaps.delete();
+      fork_open = 0;
+      fork_count = 0;
+      fork_primary = 0;
+      fork_alternate = 0;
+      fork_undecided = 0;
+      fork_choice.delete();
     endfunction
 
     // Clamp to the FCW range and flag
@@ -355,6 +471,8 @@ package imf_model_pkg;
 
     // Apply pending bank swaps
     function void apply_swaps();
+      for (int p = 0; p < NumProfiles; p++)
+        if (pd_pend[p]) cal_post(CalEvSwap, now_clk, p);
       pd_sel ^= pd_pend;
       pd_pend = '0;
     endfunction
@@ -371,6 +489,7 @@ package imf_model_pkg;
       table_active   = !table_active;
       commit_pending = 0;
       config_valid   = 1;
+      cal_post(CalEvCommit, now_clk);
       if (arm_after_commit) begin
         arm_after_commit = 0;
         set_arm();
@@ -418,8 +537,11 @@ package imf_model_pkg;
       imf_expect_t e;
       longint fcw;
       longint corr;
+      longint corr_alt;
       longint k;
-      e = '{default: 0};
+      int dither;
+      e = '{phase: PhaseOff, default: 0};
+      e.phase = PhaseOff;
       last_lead = lead;
 
       // A commit waits CommitGap cycles after the end of the last lead frame
@@ -448,7 +570,9 @@ package imf_model_pkg;
         if (chirp == null) begin
           apply_swaps();
           chirp = build_chirp(chirp_number, lead);
+          cal_boundary(chirp.profile, lead);
           chirp.pd_bank = pd_sel[chirp.profile];
+          chirp_serial++;
           chirp_log.push_back(chirp);
           if (chirp_log.size() > 64) void'(chirp_log.pop_front());
           if (chirp.clamped) flags[FlagConfig] = 1;
@@ -480,11 +604,19 @@ package imf_model_pkg;
           fcw = ret_value;
         end
 
-        // Predistortion
+        // Predistortion, and with a fork open the other bank's stream too
         corr = fcw;
+        corr_alt = fcw;
         if (chirp.pd_en && k >= -longint'(frame.advance) &&
-            k < chirp.ramp_len - longint'(frame.advance))
-          corr = sat(fcw + (correction(chirp, k + frame.advance) << PdLsb));
+            k < chirp.ramp_len - longint'(frame.advance)) begin
+          corr = sat(fcw + (correction(chirp, chirp.pd_bank, k + frame.advance) << PdLsb));
+          if (fork_open && chirp.profile == fork_profile)
+            corr_alt = clamp_fcw(fcw + (correction(chirp, fork_alt_bank, k + frame.advance) << PdLsb));
+        end
+        e.phase = (k < 0) ? PhaseIdle : (k < chirp.ramp_len) ? PhaseRamp : PhaseReturn;
+        e.profile = chirp.profile;
+        e.k = k;
+        e.serial = chirp_serial;
 
         // Events
         e.in_frame = 1;
@@ -516,17 +648,301 @@ package imf_model_pkg;
       end else begin
         fcw  = fcw_hold;
         corr = fcw;
+        corr_alt = fcw;
       end
 
+      // Modulate both streams with one dither bit
+      dither = next_dither();
+      if (fork_open) begin
+        e.has_alt = 1;
+        e.fork_id = fork_count;
+        e.alt_modulus = mash_step(fork_mash, corr_alt, dither, 1'b0);
+      end
       e.fcw = fcw;
       e.corrected = corr;
       e.tx_phase = phase_hold;
-      e.modulus = modulate(corr);
+      e.modulus = mash_step(mash, corr, dither, 1'b1);
       ring[lead%RingSize] = e;
+
+      // Outside a frame an engine swap has applied once its latest request clock has passed
+      if (!lead_running) cal_swaps_outside();
+    endfunction
+
+    // Engine swap request for profile p, made at a clock from early to late
+    function void cal_request(int unsigned p, longint early, longint late);
+      imf_cal_swap_t req;
+      req.profile = p;
+      req.early = early;
+      req.late = late;
+      req.access_base = longint'(pd_bus_accesses);
+      cal_swaps.push_back(req);
+    endfunction
+
+    function longint request_late(imf_cal_swap_t req);
+      return req.late + longint'(pd_bus_accesses) - req.access_base;
+    endfunction
+
+    // Engine settings from the registers and the active configuration
+    function imf_cal_model_cfg_t cal_settings();
+      imf_cal_model_cfg_t c;
+      int unsigned p;
+      p = cal_ctrl[6:4];
+      c = '{default: 0};
+      c.en = cal_ctrl[0];
+      c.freeze = cal_ctrl[1];
+      c.profile = p;
+      c.mu = cal_ctrl[11:8];
+      c.chirps = cal_ctrl[23:16];
+      c.scale = int'($signed(cal_scale[15:0]));
+      c.beat_nom = int'($signed(cal_beat_nom));
+      c.conv_thr = cal_conv_thr[17:0];
+      c.min_samples = cal_min_samples[15:0];
+      c.advance = active_advance[5:0];
+      c.latency = mon_latency[7:0];
+      c.latency_frac = mon_latency[11:8];
+      c.pd_step = longint'(active_prof[p][7]);
+      return c;
+    endfunction
+
+    // Queue an engine event in clock order
+    function void cal_post(imf_cal_event_e kind, longint clk, int unsigned p = 0,
+                           longint unsigned serial = 0, longint ramp_end_clk = 0);
+      imf_cal_event_t ev;
+      int at;
+      ev = '{kind: CalEvSettings, default: 0};
+      ev.kind = kind;
+      ev.clk = clk;
+      ev.order = cal_event_order++;
+      ev.profile = p;
+      ev.serial = serial;
+      ev.ramp_end_clk = ramp_end_clk;
+      ev.cfg = cal_settings();
+      at = cal_events.size();
+      while (at > 0 && cal_events[at-1].clk > clk) at--;
+      cal_events.insert(at, ev);
+    endfunction
+
+    // Monitor results become engine samples at their hand-over clock
+    function void cal_take_results();
+      while (mon.results.size() > 0) begin
+        imf_mon_result_t r;
+        imf_cal_event_t ev;
+        int at;
+        r = mon.results.pop_front();
+        ev = '{kind: CalEvSettings, default: 0};
+        ev.kind = CalEvSample;
+        ev.clk = r.out_clk;
+        ev.order = cal_event_order++;
+        ev.profile = r.profile;
+        ev.serial = r.serial;
+        ev.sample.chirp = int'(r.serial);
+        ev.sample.k = int'(r.k);
+        ev.sample.adc = r.adc;
+        ev.sample.accepted = r.accepted;
+        ev.sample.first = r.first;
+        ev.sample.slope_err = r.slope_err;
+        at = cal_events.size();
+        while (at > 0 && cal_events[at-1].clk > ev.clk) at--;
+        cal_events.insert(at, ev);
+      end
+    endfunction
+
+    // Hand the due events to the engine and act on the passes that end
+    function void cal_deliver();
+      longint hold;
+      cal_take_results();
+      hold = cal_hold_clk();
+      while (cal_events.size() > 0 && cal_events[0].clk <= now_clk && cal_events[0].clk < hold)
+        cal_apply_event(cal_events.pop_front());
+    endfunction
+
+    function void cal_apply_event(imf_cal_event_t ev);
+      imf_cal_pass_t pass;
+      int active_words[PdEntries];
+      int unsigned p;
+      if (cal_trace && ev.kind != CalEvSample)
+        $display("CAL_TRACE clk %0d: %s profile %0d chirp %0d at %0d, engine passes %0d",
+                 ev.clk, ev.kind.name(), ev.profile, ev.serial, ev.ramp_end_clk,
+                 cal.status.passes);
+      case (ev.kind)
+        CalEvSettings: begin
+          if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile) begin
+            cal_count_open = 0;
+            cal_swap_guessed = 0;
+          end
+          cal.set_cfg(ev.cfg);
+        end
+        CalEvCommit: begin
+          cal_count_open = 0;
+          cal_swap_guessed = 0;
+          cal.set_cfg(ev.cfg);
+          cal.commit();
+        end
+        CalEvTouch: cal.bus_touch();
+        CalEvSwap:
+        if (ev.profile == cal.cfg.profile) begin
+          cal_count_open = 0;
+          cal.pass_end();
+          cal.swap_applied();
+        end
+        CalEvPassEnd: cal.pass_end();
+        CalEvChirpStart:
+        if (ev.profile == cal.cfg.profile) begin
+          void'(cal.chirp_start(int'(ev.serial)));
+          if (ev.ramp_end_clk <= cal_pass_end_clk + CalDecisionEnd &&
+              cal.state inside {imf_cal_model::StateCount, imf_cal_model::StateEnding})
+            cal_count_open = 1;
+        end
+        CalEvSample: cal.sample(ev.sample);
+        CalEvRampEnd: begin
+          if (ev.profile != cal.cfg.profile) return;
+          p = ev.profile;
+          foreach (active_words[i]) active_words[i] = pd_table[pd_sel[p]][p][i];
+          if (!cal.chirp_end(int'(ev.serial), active_words, pass)) return;
+          cal_passes_seen++;
+          flags[FlagCalPass] = 1;
+          if (pass.converged) flags[FlagCalConv] = 1;
+          if (pass.diverged) flags[FlagCalDiv] = 1;
+          cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
+          cal_pass_end_clk = (pass.result == CalPassUpdated) ? -1000 : ev.ramp_end_clk;
+          if (pass.result == CalPassDiscarded)
+            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDiscardEnd + MonPipeLat, p);
+          else if (pass.result != CalPassUpdated)
+            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDecisionEnd + MonPipeLat, p);
+          if (pass.result == CalPassUpdated) begin
+            cal_updates_seen++;
+            foreach (pass.words[i]) begin
+              pd_table[!pd_sel[p]][p][i] = pass.words[i];
+              pd_known[!pd_sel[p]][p][i] = 1;
+            end
+          end
+          if (pass.swap) cal_request(p, ev.ramp_end_clk, ev.ramp_end_clk + CalRequestLatest);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Reported fields are not settled from a ramp end of the calibrated profile until the latest
+    // clock its pass result can show, nor while events wait for a fork
+    function bit cal_settled();
+      if (fork_open || cal_count_open || cal_swap_guessed || now_clk <= cal_window_end) return 0;
+      foreach (cal_events[n])
+        if (cal_events[n].kind == CalEvRampEnd && cal_events[n].ramp_end_clk <= now_clk &&
+            cal_events[n].profile == cal.cfg.profile)
+          return 0;
+      return 1;
+    endfunction
+
+    // Bank selection of a profile is known when no swap of it is outstanding
+    function bit sel_settled(int unsigned p);
+      if (fork_open && fork_profile == p) return 0;
+      foreach (cal_swaps[n]) if (cal_swaps[n].profile == p) return 0;
+      return 1;
+    endfunction
+
+    // Engine state is not settled while a pass result or a swap may still be on its way
+    function bit cal_quiet();
+      return !fork_open && cal_swaps.size() == 0 && now_clk > cal_window_end &&
+          cal_events.size() == 0 && mon.pipe.size() == 0;
+    endfunction
+
+    // Engine swaps at a lead chirp boundary. A request made before this PFD edge applies here,
+    // one made at or after it waits. When the request window holds the edge and the chirp is of
+    // the requesting profile, both outcomes run on until the modulus tells them apart.
+    function void cal_boundary(int unsigned p_chirp, longint lead);
+      imf_cal_swap_t kept[$];
+      if (fork_open && p_chirp == fork_profile) begin
+        fork_undecided++;
+        cal_swap_guessed = 1;
+        $display("model: swap of profile %0d at lead %0d or at lead %0d not told apart by the modulus, the earlier taken",
+                 fork_profile, fork_lead, lead);
+        resolve_fork(1'b1);
+      end
+      foreach (cal_swaps[n]) begin
+        imf_cal_swap_t req;
+        req = cal_swaps[n];
+        if (request_late(req) < now_clk) begin
+          pd_sel[req.profile] = !pd_sel[req.profile];
+          cal_post(CalEvSwap, now_clk, req.profile);
+        end else if (req.early < now_clk && req.profile == p_chirp && !fork_open) begin
+          fork_open = 1;
+          fork_count++;
+          fork_profile = req.profile;
+          fork_lead = lead;
+          fork_clk = now_clk;
+          fork_req = req;
+          fork_alt_bank = pd_sel[req.profile];
+          fork_mash = mash;
+          pd_sel[req.profile] = !pd_sel[req.profile];
+        end else begin
+          kept.push_back(req);
+        end
+      end
+      cal_swaps = kept;
+    endfunction
+
+    // Keep the stream that matched. The other outcome leaves the request pending.
+    function void resolve_fork(bit primary);
+      fork_choice[fork_count] = primary;
+      fork_open = 0;
+      if (primary) begin
+        fork_primary++;
+        cal_post(CalEvSwap, fork_clk, fork_profile);
+        return;
+      end
+      fork_alternate++;
+      mash = fork_mash;
+      pd_sel[fork_profile] = fork_alt_bank;
+      if (chirp != null && chirp.profile == fork_profile && chirp.lead_start == fork_lead)
+        chirp.pd_bank = fork_alt_bank;
+      if (fork_req.early < fork_clk) fork_req.early = fork_clk;
+      cal_swaps.push_front(fork_req);
+    endfunction
+
+    // Expected modulus of a lead cycle once a fork has been decided, and the decision when the
+    // seen modulus matches exactly one stream
+    function bit fork_expect(longint lead, int unsigned seen, output int unsigned expected);
+      imf_expect_t e;
+      bit match_primary;
+      bit match_alternate;
+      e = ring[lead%RingSize];
+      expected = e.modulus;
+      if (!e.has_alt) return 1;
+      if (fork_choice.exists(e.fork_id)) begin
+        if (!fork_choice[e.fork_id]) expected = e.alt_modulus;
+        return 1;
+      end
+      match_primary = (seen == e.modulus);
+      match_alternate = (seen == e.alt_modulus);
+      if (match_primary && !match_alternate) resolve_fork(1'b1);
+      else if (match_alternate && !match_primary) begin
+        resolve_fork(1'b0);
+        expected = e.alt_modulus;
+      end
+      return match_primary || match_alternate;
+    endfunction
+
+    // Outside a frame a pending engine swap applies within 4 clocks of its request
+    function void cal_swaps_outside();
+      imf_cal_swap_t kept[$];
+      foreach (cal_swaps[n]) begin
+        if (request_late(cal_swaps[n]) + CalOutsideApply <= now_clk) begin
+          pd_sel[cal_swaps[n].profile] = !pd_sel[cal_swaps[n].profile];
+          cal_post(CalEvSwap, now_clk, cal_swaps[n].profile);
+        end else begin
+          kept.push_back(cal_swaps[n]);
+        end
+      end
+      cal_swaps = kept;
+    endfunction
+
+    // Hand-over point of the engine events: events at or after an open fork wait for it
+    function longint cal_hold_clk();
+      return fork_open ? fork_clk : now_clk + 1;
     endfunction
 
     // Interpolated table correction at window cycle w
-    function longint correction(imf_chirp_txn c, longint w);
+    function longint correction(imf_chirp_txn c, bit bank, longint w);
       bit [31:0] x;
       int unsigned i;
       int unsigned i1;
@@ -538,22 +954,42 @@ package imf_model_pkg;
       i  = x[31:24];
       f  = longint'(x[23:14]);
       i1 = (i == PdEntries - 1) ? i : i + 1;
-      if (!pd_known[c.pd_bank][c.profile][i] || !pd_known[c.pd_bank][c.profile][i1]) begin
+      if (!pd_known[bank][c.profile][i] || !pd_known[bank][c.profile][i1]) begin
         pd_unknown_reads++;
         if (pd_unknown_reads <= 4)
           notes.push_back(
               $sformatf(
-              "model: unwritten table entry bank %0d profile %0d index %0d", c.pd_bank, c.profile, i
+              "model: unwritten table entry bank %0d profile %0d index %0d", bank, c.profile, i
               ));
       end
-      t0 = longint'(pd_table[c.pd_bank][c.profile][i]);
-      t1 = longint'(pd_table[c.pd_bank][c.profile][i1]);
+      t0 = longint'(pd_table[bank][c.profile][i]);
+      t1 = longint'(pd_table[bank][c.profile][i1]);
       d  = t1 - t0;
       return t0 + ((d * f) >>> PdInterpW);
     endfunction
 
+    // Dither bit of this lead cycle, and the LFSR step
+    function int next_dither();
+      int dither;
+      if (seed_load) begin
+        lfsr = seed_value;
+        seed_load = 0;
+      end
+      dither = mash_ctrl[0] ? int'(lfsr[0]) : 0;
+      lfsr = {lfsr[21:0], lfsr[22] ^ lfsr[17]};
+      return dither;
+    endfunction
+
+    // FCW clamp without the range flag, for the stream of the other bank
+    function longint clamp_fcw(longint value);
+      if (value < 0) return 0;
+      if (value > FcwLimit) return FcwLimit;
+      return value;
+    endfunction
+
     // One MASH 1-1-1 step
-    function int unsigned modulate(longint corrected);
+    function int unsigned mash_step(inout imf_mash_state_t st, input longint corrected,
+                                    input int dither, input bit count_flags);
       longint u;
       longint n;
       longint frac;
@@ -561,39 +997,31 @@ package imf_model_pkg;
       int carry2;
       int carry3;
       int y;
-      int dither;
       longint m;
       longint sum;
       u = corrected >>> SubW;
       n = u >>> FracW;
       frac = u & ((longint'(1) << FracW) - 1);
 
-      if (seed_load) begin
-        lfsr = seed_value;
-        seed_load = 0;
-      end
-      dither = mash_ctrl[0] ? int'(lfsr[0]) : 0;
-      lfsr = {lfsr[21:0], lfsr[22] ^ lfsr[17]};
-
-      sum = acc1 + frac;
+      sum = st.acc1 + frac;
       carry1 = int'(sum >>> FracW);
-      acc1 = sum & ((longint'(1) << FracW) - 1);
-      sum = acc2 + acc1 + dither;
+      st.acc1 = sum & ((longint'(1) << FracW) - 1);
+      sum = st.acc2 + st.acc1 + dither;
       carry2 = int'(sum >>> FracW);
-      acc2 = sum & ((longint'(1) << FracW) - 1);
-      sum = acc3 + acc2;
+      st.acc2 = sum & ((longint'(1) << FracW) - 1);
+      sum = st.acc3 + st.acc2;
       carry3 = int'(sum >>> FracW);
-      acc3 = sum & ((longint'(1) << FracW) - 1);
+      st.acc3 = sum & ((longint'(1) << FracW) - 1);
 
-      y = carry1 + carry2 - carry2_d1 + carry3 - 2 * carry3_d1 + carry3_d2;
-      carry2_d1 = carry2;
-      carry3_d2 = carry3_d1;
-      carry3_d1 = carry3;
+      y = carry1 + carry2 - st.carry2_d1 + carry3 - 2 * st.carry3_d1 + st.carry3_d2;
+      st.carry2_d1 = carry2;
+      st.carry3_d2 = st.carry3_d1;
+      st.carry3_d1 = carry3;
 
       m = n + y;
       if (m < longint'(mod_limits[7:0])) m = longint'(mod_limits[7:0]);
       if (m > longint'(mod_limits[15:8])) m = longint'(mod_limits[15:8]);
-      if (m != n + y) begin
+      if (m != n + y && count_flags) begin
         flags[FlagModRange] = 1;
         clamp_events++;
       end
@@ -610,6 +1038,11 @@ package imf_model_pkg;
       imf_expect_t e;
       if (cycle < LeadD) return;
       e = ring[(cycle-LeadD)%RingSize];
+      if (e.chirp_start)
+        cal_post(CalEvChirpStart, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
+      if (e.phase == PhaseReturn && out_phase_prev == PhaseRamp)
+        cal_post(CalEvRampEnd, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
+      out_phase_prev = e.phase;
       if (e.chirp_start) begin
         chirp_starts++;
         if (e.frame_start) begin
@@ -666,7 +1099,7 @@ package imf_model_pkg;
             err = write;
             rdata = {
               25'd0,
-              1'b0,
+              cal.status.busy,
               config_valid,
               commit_pending,
               out_busy(cycle),
@@ -676,13 +1109,15 @@ package imf_model_pkg;
             };
             rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
             if (clk_near_commit()) rmask = rmask & ~32'h30;
-            if (cal_touched) rmask[6] = 0;
+            rmask[6] = cal_settled();
           end
           RegFlags: begin
             if (write) flags = flags & ~(wdata[7:0] & bytes[7:0]);
             rdata = {24'd0, flags};
             rmask = quiet ? 32'h0000_00FF : 32'hFFFF_FF00;
-            if (cal_touched) rmask[7:4] = 0;
+            if (!cal_settled()) rmask[7] = 0;
+            if (!cal_settled()) rmask[5:4] = 0;
+            if (mon.flag_near(now_clk, MonFlagSlack)) rmask[6] = 0;
           end
           RegIrqEn: begin
             if (write) irq_en = merge(irq_en, wdata, bytes, 32'hFF);
@@ -766,9 +1201,26 @@ package imf_model_pkg;
             if (write) cal_min_samples = merge(cal_min_samples, wdata, bytes, 32'hFFFF);
             rdata = cal_min_samples;
           end
-          RegCalStatus, RegCalRms, RegCalMean, RegCalPasses: begin
+          RegCalStatus: begin
             err = write;
-            if (cal_touched) rmask = '0;
+            rdata = {26'd0, cal.status.result[1:0], 1'b0, cal.status.stopped,
+                     cal.status.prev_valid, cal.status.busy};
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalRms: begin
+            err = write;
+            rdata = 32'(cal.status.rms);
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalMean: begin
+            err = write;
+            rdata = 32'(cal.status.mean);
+            if (!cal_settled()) rmask = '0;
+          end
+          RegCalPasses: begin
+            err = write;
+            rdata = 32'(cal.status.passes);
+            if (!cal_settled()) rmask = '0;
           end
           RegMonCfg: begin
             if (write) mon_cfg = merge(mon_cfg, wdata, bytes, 32'hFF_FFFF);
@@ -784,7 +1236,7 @@ package imf_model_pkg;
           RegPdStatus: begin
             err   = write;
             rdata = {16'd0, pd_pend, pd_sel};
-            if (cal_touched || lead_running) rmask = '0;
+            if (!cal_quiet() || lead_running) rmask = '0;
           end
           default: err = 1;
         endcase
@@ -817,6 +1269,15 @@ package imf_model_pkg;
       end else begin
         err = 1;
       end
+
+      if (!write && addr inside {RegCalStatus, RegCalRms, RegCalMean, RegCalPasses}) begin
+        if (cal_settled()) cal_reads_checked++;
+        else cal_reads_unsettled++;
+      end
+
+      if (write && !err && addr inside {RegCalCtrl, RegCalScale, RegCalBeatNom, RegCalConvThr,
+                                        RegCalMinSamples, RegMonLatency})
+        cal_post(CalEvSettings, now_clk);
 
       if (err || write) begin
         rdata = '0;
@@ -876,6 +1337,7 @@ package imf_model_pkg;
         if (!mask[p]) continue;
         if (pd_pend[p]) flags[FlagSwapColl] = 1;
         pd_pend[p] = 1;
+        if (p == cal_ctrl[6:4]) cal_post(CalEvTouch, now_clk);
       end
       if (!lead_running) apply_swaps();
     endfunction
@@ -956,11 +1418,14 @@ package imf_model_pkg;
         end
         pd_table[bank][p][i] = int'($signed(wdata[PdW-1:0]));
         pd_known[bank][p][i] = 1;
+        pd_bus_accesses++;
+        if (p == cal_ctrl[6:4]) cal_post(CalEvTouch, now_clk);
         rdata = '0;
         return;
       end
+      pd_bus_accesses++;
       rdata = 32'(pd_table[bank][p][i]);
-      if (!pd_known[bank][p][i] || cal_touched) rmask = '0;
+      if (!pd_known[bank][p][i] || (!cal_quiet() && p == cal.cfg.profile)) rmask = '0;
     endfunction
 
     // The apply clock of an idle commit is known only when a test has measured it
