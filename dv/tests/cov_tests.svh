@@ -515,7 +515,7 @@ task automatic cov_test_cal_limits();
   if (value[4]) tb_error("diverged flag set by frozen passes");
   if (!value[7]) tb_error("pass-done flag clear after passes");
 
-  // Silence the monitor: with no minimum count the empty pass completes
+  // Silence the monitor: an empty pass is discarded even with no minimum count
   apb_write(RegCalMinSamples, 32'd0);
   apb_write(RegMonCfg, {8'd0, 8'd2, 16'hFFFF});
   apb_write(RegCalCtrl, cov_cal_ctrl(1'b1, 8'd2));
@@ -523,7 +523,7 @@ task automatic cov_test_cal_limits();
   apb_read(RegCalStatus, status);
   apb_read(RegCalRms, value);
   $display("  empty pass: status 0x%0h, CAL_RMS %0d", status[5:0], value[17:0]);
-  if (status[5:4] != CalResNone) tb_error("an empty frozen pass reported a result");
+  if (status[5:4] != CalResDiscarded) tb_error("an empty frozen pass was not discarded");
 
   // With the minimum count back the silent pass is discarded
   apb_write(RegCalMinSamples, 32'd64);
