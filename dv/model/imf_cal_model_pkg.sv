@@ -414,8 +414,8 @@ package imf_cal_model_pkg;
       pass.accepted = accepted;
       foreach (pass.words[i]) pass.words[i] = active[i];
 
-      // Too few samples
-      if (count < longint'(cfg.min_samples) || accepted == 0) begin
+      // No ADC sample, or fewer than the minimum
+      if (count == 0 || count < longint'(cfg.min_samples)) begin
         pass.result = CalPassDiscarded;
         status.passes = (status.passes + 1) & 16'hFFFF;
         status.result = CalResDiscarded;
