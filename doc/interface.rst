@@ -206,8 +206,12 @@ latency is the same for every frame and on every chip that shares the strobe.
 from the write that sets ``arm``. ``CTRL.arm`` clears when the last of them
 ends in the output timeline. A count of zero runs frames until ``arm`` is
 cleared by software. Clearing ``arm`` lets a running frame finish and then
-stops. Writing 1 to ``arm`` while it is set changes nothing. If a commit
-lowers the count below the frames already run, the running frame is the last.
+stops. Writing 1 to ``arm`` while it is set changes nothing.
+
+A commit can lower the count to the number of frames started since ``arm``
+was set, the running frame included, or below it. The frame that is busy when
+the commit is applied is then the last, and ``arm`` clears at its end in the
+output timeline. When no frame is busy, the next frame is the last.
 
 At most one sync event is taken per PFD cycle. A second rising edge of
 ``sync_i`` in the same cycle is part of the same event (it cannot come from
@@ -217,6 +221,15 @@ A sync event while a frame is busy is ignored and sets the sync-during-frame
 flag, also when ``arm`` was cleared during that frame. A frame is busy from the
 event that started it to the end of its last return in the output timeline. A
 sync event while not armed and not busy is ignored without a flag.
+
+An event is judged by ``arm`` as it stands after every write that completes
+at or before the edge that sees the event. For ``sync_i`` that is the first
+edge that samples it high. For a trigger it is the edge at which the trigger
+write completes, so a write that sets ``arm`` and ``trigger`` together starts
+a frame. An arm or disarm write that completes after that edge does not change
+the outcome. An event that found ``arm`` clear starts nothing, and an event
+that found it set starts its frame 12 cycles later even if ``arm`` is cleared
+in between. Such a frame does not count toward ``FRAME_COUNT`` of a later arm.
 
 Frequency control word
 ----------------------

@@ -115,8 +115,15 @@ P + 3 for every slot and both sources, and the first record of the frame is
 loaded there. The first chirp start leaves the event unit at output cycle
 P + 3 + ``LeadD`` = P + 12.
 
-The decision takes the frame when ``arm_i`` is set, the sequencer is not in
-a lead frame, and no frame is busy. Busy runs from the accepted event to the
+Beside each event the age register keeps ``arm_i`` as it stood when the event
+was sampled. For the pin that is ``arm_i`` delayed by the two sync stages, for
+a trigger it is ``arm_i`` in the clock of the pulse, which already carries a
+write that sets ``arm`` and ``trigger`` together. A third bit per event records
+whether the frame counts toward ``FRAME_COUNT``, and a low ``arm_i`` while the
+event is in flight clears it.
+
+The decision takes the frame when its event found ``arm_i`` set, the
+sequencer is not in a lead frame, and no frame is busy. Busy runs from the accepted event to the
 output-timeline end of its frame, which the sequencer sees as
 ``out_rec_i.frame_end``. The copy of busy that the decision reads is cleared
 two PFD cycles late, so that each event is judged by busy as it stood in its
@@ -125,8 +132,10 @@ been cleared during the frame.
 
 ``FRAME_COUNT`` is counted from the moment ``arm_i`` is set. When the frame
 that reaches the count ends in the output timeline, ``arm_clear_o`` pulses for
-one clock. If a commit lowers the count below the frames already run, the
-frame that is running is the last.
+one clock. In the clock after a commit is applied, the sequencer compares the
+new count with the frames started under the current arm. If the count is
+reached while a frame is busy in the output timeline, that frame becomes the
+last.
 
 Commit sequence
 ---------------
@@ -147,7 +156,8 @@ A sync that is detected while the shadow fetch runs, or in the clock in which
 the apply would be raised, withholds the apply. The frame starts on the old
 entry and profiles, the commit buffer is dropped, and the commit starts again
 from step 1 after the frame. An event counts from the clock that detects it,
-which is two clocks after the pin edge or the clock of the trigger pulse.
+which is two clocks after the pin edge or the clock of the trigger pulse. An
+event that found ``arm_i`` clear does not withhold the apply.
 
 Frequency control word
 ----------------------

@@ -71,9 +71,14 @@ module imf_seq
   logic                           sync_pin_q;
   logic                           pin_rise;
   logic                           event_seen;
+  logic                           event_armed;
   logic           [          1:0] event_age;
   logic           [   EventW-1:0] event_d;
   logic           [   EventW-1:0] event_q;
+  logic           [   EventW-1:0] armed_d;
+  logic           [   EventW-1:0] armed_q;
+  logic           [   EventW-1:0] counted_d;
+  logic           [   EventW-1:0] counted_q;
   logic                           sync_due;
   logic                           sync_hit;
   logic                           accept;
@@ -84,7 +89,10 @@ module imf_seq
   logic           [          1:0] out_end_q;
   logic                           out_end_seen;
   logic           [    LoopW-1:0] frames_q;
+  logic           [    LoopW-1:0] frames_next;
   logic                           last_of_count_q;
+  logic                           apply_q;
+  logic                           count_lowered;
   logic                           arm_clear_q;
   logic                           flag_sync_q;
   logic                           flag_config_q;
@@ -194,43 +202,71 @@ module imf_seq
 
   assign pin_rise = sync_pin & ~sync_pin_q;
 
+  // Keep arm as it stood when the pin was sampled
+  logic [SyncStages-1:0] arm_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_hist_q <= '0;
+    end else begin
+      arm_hist_q <= {arm_hist_q[SyncStages-2:0], arm_i};
+    end
+  end
+
   // Select the event source and recover its PFD cycle
   // The latency from the sampling edge is a constant, so the slot of the
   // sampling edge follows from the slot of this edge.
   always_comb begin
     if (sync_src_i) begin
-      event_seen = trigger_i;
-      event_age  = edges_since(edge_slot, 0);
+      event_seen  = trigger_i;
+      event_age   = edges_since(edge_slot, 0);
+      event_armed = arm_i;
     end else begin
-      event_seen = pin_rise;
-      event_age  = edges_since(edge_slot, SyncStages);
+      event_seen  = pin_rise;
+      event_age   = edges_since(edge_slot, SyncStages);
+      event_armed = arm_hist_q[SyncStages-1];
     end
   end
 
   // Age events by PFD cycle
   // Bit j holds an event seen j PFD cycles ago, so the top bit meets the
-  // frame-start edge exactly SyncToChirp - LeadD cycles after the event.
+  // frame-start edge exactly SyncToChirp - LeadD cycles after the event. Each
+  // event keeps the arm state of the clock that saw it, so that an arm or
+  // disarm write before the frame start does not decide whether the frame
+  // runs. A disarm in flight stops the frame from counting against a later arm.
   always_comb begin
-    event_d = event_q;
+    event_d   = event_q;
+    armed_d   = armed_q;
+    counted_d = counted_q & {EventW{arm_i}};
     if (pfd_stb_i) begin
-      event_d = {event_q[EventW-2:0], 1'b0};
+      event_d   = {event_q[EventW-2:0], 1'b0};
+      armed_d   = {armed_q[EventW-2:0], 1'b0};
+      counted_d = {counted_q[EventW-2:0], 1'b0} & {EventW{arm_i}};
     end
-    if (event_seen) begin
-      event_d[event_age] = 1'b1;
+    for (int unsigned j = 0; j < EventW; j++) begin
+      if (event_seen && (event_age == 2'(j)) && !event_d[j]) begin
+        event_d[j]   = 1'b1;
+        armed_d[j]   = event_armed;
+        counted_d[j] = event_armed && arm_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
+      event_q   <= '0;
+      armed_q   <= '0;
+      counted_q <= '0;
     end else begin
-      event_q <= event_d;
+      event_q   <= event_d;
+      armed_q   <= armed_d;
+      counted_q <= counted_d;
     end
   end
 
   assign sync_due = pfd_stb_i && event_q[EventW-1];
-  assign accept = sync_due && arm_i && !sync_busy_q && !rec_q.in_frame;
-  assign sync_hit = (event_seen && arm_i) || (|event_q) || rec_q.in_frame;
+  assign accept = sync_due && armed_q[EventW-1] && !sync_busy_q && !rec_q.in_frame;
+  assign sync_hit = (event_seen && event_armed) || (|armed_q) || rec_q.in_frame;
 
   // Track the output-timeline end of the frame
   assign out_end_seen = pfd_stb_i && out_rec_i.frame_end;
@@ -265,21 +301,32 @@ module imf_seq
   end
 
   // Count frames per arm
+  // A frame whose event was seen before a disarm does not count. A commit
+  // that lowers the count to the frames already run makes the running frame
+  // the last, so the count is compared again in the clock after the apply.
+  assign frames_next = frames_q + LoopW'(counted_q[EventW-1]);
+  assign count_lowered = apply_q && out_busy_q && (frame_cfg_i.count != '0)
+                         && (frames_q >= frame_cfg_i.count);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      apply_q         <= 1'b0;
       frames_q        <= '0;
       last_of_count_q <= 1'b0;
       arm_clear_q     <= 1'b0;
     end else begin
-      arm_clear_q <= out_end_seen && last_of_count_q && arm_i;
+      apply_q     <= apply;
+      arm_clear_q <= out_end_seen && (last_of_count_q || count_lowered) && arm_i;
       if (!arm_i) begin
         frames_q        <= '0;
         last_of_count_q <= 1'b0;
       end else if (accept) begin
-        frames_q <= frames_q + LoopW'(1);
-        last_of_count_q <= (frame_cfg_i.count != '0) && (frames_q + LoopW'(1) >= frame_cfg_i.count);
+        frames_q        <= frames_next;
+        last_of_count_q <= (frame_cfg_i.count != '0) && (frames_next >= frame_cfg_i.count);
       end else if (out_end_seen) begin
         last_of_count_q <= 1'b0;
+      end else if (count_lowered) begin
+        last_of_count_q <= 1'b1;
       end
     end
   end
@@ -625,7 +672,7 @@ module imf_seq
                            };
 
   // Check the stages and the handshake
-  if (EventW < 2 || SyncStages > 6) begin : g_bad_sync
+  if (EventW < 2 || SyncStages < 2 || SyncStages > 6) begin : g_bad_sync
     $fatal(1, "imf_seq: sync latency does not fit the lead timeline");
   end
 
