@@ -66,7 +66,8 @@ predistortion read from the unit's own read request.
    * - ``SelTogglesFromPending_A``
      - ``sel[p]`` toggles only when ``pend[p]`` was set
    * - ``ApplyClearsPending_A``
-     - a toggle clears ``pend[p]``, unless a new request came in that clock
+     - a toggle clears ``pend[p]``, unless a request for p was taken in that
+       clock or in the 5 clocks before it, which can still be undecided
    * - ``PendingNotLost_A``
      - ``pend[p]`` clears only with a toggle
    * - ``PendingOnRequest_A``

@@ -303,19 +303,30 @@ Tables and banks
 Each profile has two banks. ``PD_STATUS.sel[p]`` names the active bank, which
 predistortion reads. Software and the calibration engine write only the other,
 shadow, bank. A swap request (a write of 1 to ``PD_SWAP`` bit p, or the
-calibration engine) sets ``pend[p]``. A pending swap is applied, toggling
-``sel[p]`` and clearing ``pend[p]``:
+calibration engine) sets ``pend[p]``. A bus request belongs to the cycle that
+contains the edge at which its write completes. A pending swap is applied,
+toggling ``sel[p]`` and clearing ``pend[p]``:
 
-* inside a lead frame, at the first cycle of the next chirp (its first idle
-  cycle); a request made in that same cycle waits for the following chirp,
-* outside a lead frame, at most 4 clocks after the bus write or the engine's
-  request completes, so a ``PD_STATUS`` read that starts after that shows it.
+* inside a lead frame, at the first cycle L of the next chirp (its first idle
+  cycle). The swap applies with the requests of the cycles before L. A request
+  of cycle L or later waits for the following chirp,
+* after the last chirp of a lead frame, in the first cycle after the frame,
+  together with the requests of that cycle. Every request from the last chirp
+  start on thus becomes one swap,
+* otherwise outside a lead frame, at most 4 clocks after the bus write or the
+  engine's request completes, so a ``PD_STATUS`` read that starts after that
+  shows it.
+
+A request for p merges with a pending swap of p, and sets the bank-swap
+collision flag, when both are applied at the same point. A request of cycle L
+does not merge with a swap that is applied at L. That swap is applied first,
+and ``pend[p]`` stays set after L for the request, which is served at the
+next chirp.
 
 While ``pend[p]`` is set, a bus write to p's shadow bank ends with PSLVERR. A
-second request for p while ``pend[p]`` is set merges with the first and sets
-the bank-swap collision flag. A bus write to a bank that is active ends with
-PSLVERR. While calibration is enabled for profile p (``CAL_CTRL.en`` = 1 and
-``CAL_CTRL.profile`` = p), bus writes to either bank of p and bus swap requests
+bus write to a bank that is active ends with PSLVERR. While calibration is
+enabled for profile p (``CAL_CTRL.en`` = 1 and ``CAL_CTRL.profile`` = p), bus
+writes to either bank of p and bus swap requests
 for p end with PSLVERR and change nothing. Reads of either bank are always
 allowed.
 

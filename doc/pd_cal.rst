@@ -71,11 +71,15 @@ Swaps
 -----
 
 A swap request from the bus (``PD_SWAP``) or from calibration sets
-``pend[p]`` at once. A request that meets a set ``pend[p]`` merges with it and
-pulses the collision flag. Pending swaps apply in slot 0 of a record with
-``chirp_start`` inside a lead frame, and while ``in_frame`` is low. A request
-in the same clock as the apply stays pending for the next chirp and raises no
-collision, because the first request is the one being served.
+``pend[p]`` at once. ``pend[p]`` is the OR of the decided swap and of the bus
+requests that are still aged toward their decision. Pending swaps apply in
+slot 0 of a record with ``chirp_start`` inside a lead frame, and while
+``in_frame`` is low. A chirp-start apply takes only the decided swap, so a
+request that is still undecided there stays pending for the next chirp and
+raises no collision. Two requests merge, and pulse the collision flag, when
+they meet in the decided swap: a bus request decided inside a frame while a
+decided swap waits, a calibration request that meets one, or a decided swap
+and a new decision that apply in one clock outside a frame.
 
 A bus swap belongs to the PFD cycle that holds the clock edge at which its
 APB write completes. That edge comes two clocks after the unit takes the

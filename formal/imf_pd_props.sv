@@ -29,6 +29,9 @@ module imf_pd_props
   // A bus access waits at most two slots for a free RAM clock
   localparam int unsigned BusAckBound = 4;
   localparam int unsigned TimerW = 3;
+  // A bus request taken up to two PFD cycles before an apply is still
+  // undecided then, so it stays pending through that apply
+  localparam int unsigned UndecidedClocks = 6;
   // A chirp starts at k = -idle_len, before any window
   localparam logic signed [KW-1:0] StartKMax = -$signed(KW'(MinIdle));
 
@@ -58,6 +61,7 @@ module imf_pd_props
   logic        [NumProfiles-1:0][TimerW-1:0] left_q;
   mask_t                                     late;
   logic        [     TimerW-1:0]             ack_wait_q;
+  logic        [NumProfiles-1:0][TimerW-1:0] take_age_q;
 
   // Slot 0 is the clock after the strobe
   assign slot0 = stb1_q;
@@ -144,11 +148,19 @@ module imf_pd_props
       armed_q       <= '0;
       left_q        <= '0;
       ack_wait_q    <= '0;
+      take_age_q    <= '1;
     end else begin
       chirp_swaps_q <= chirp_swaps_d;
       armed_q       <= armed_d;
       left_q        <= left_d;
       ack_wait_q    <= (bus_req_i.req && !bus_rsp_o.ack) ? ack_wait_q + TimerW'(1) : '0;
+      for (int p = 0; p < NumProfiles; p++) begin
+        if (taken[p]) begin
+          take_age_q[p] <= '0;
+        end else if (take_age_q[p] != '1) begin
+          take_age_q[p] <= take_age_q[p] + TimerW'(1);
+        end
+      end
     end
   end
 
@@ -201,7 +213,9 @@ module imf_pd_props
     SelTogglesFromPending_A :
     assert property (@(posedge clk_i) !rst_ni || !run_q || !toggled[p] || pend_q[p]);
     ApplyClearsPending_A :
-    assert property (@(posedge clk_i) !rst_ni || !run_q || !toggled[p] || !cal_o.pend[p] || taken[p]);
+    assert property (@(posedge clk_i)
+        !rst_ni || !run_q || !toggled[p] || !cal_o.pend[p] || taken[p] ||
+        take_age_q[p] < TimerW'(UndecidedClocks));
     PendingNotLost_A :
     assert property (@(posedge clk_i) !rst_ni || !run_q || !pend_q[p] || cal_o.pend[p] || toggled[p]);
     PendingOnRequest_A :

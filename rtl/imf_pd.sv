@@ -67,10 +67,9 @@ module imf_pd
   // Bank state
   logic        [NumProfiles-1:0]            sel_q;
   logic        [NumProfiles-1:0]            sel_d;
-  logic        [NumProfiles-1:0]            pend_q;
-  logic        [NumProfiles-1:0]            pend_d;
-  logic        [NumProfiles-1:0]            swap_req;
+  logic        [NumProfiles-1:0]            pend;
   logic        [NumProfiles-1:0]            bus_swap;
+  logic        [NumProfiles-1:0]            cal_swap;
   logic        [NumProfiles-1:0]            swap_apply;
   logic                                     chirp_apply;
   logic        [NumProfiles-1:0]            fresh_q;
@@ -82,6 +81,7 @@ module imf_pd
   logic        [NumProfiles-1:0]            decided;
   logic        [NumProfiles-1:0]            ready_q;
   logic        [NumProfiles-1:0]            ready_d;
+  logic        [NumProfiles-1:0]            merged;
   logic        [NumProfiles-1:0]            swap_done_q;
   logic        [NumProfiles-1:0]            bus_touch_q;
   logic        [NumProfiles-1:0]            bus_touch_d;
@@ -381,7 +381,7 @@ module imf_pd
     bus_idle = !bus_read_q && !rsp_q.ack;
     bus_valid = bus_req_i.req && bus_idle;
     write_err = (bus_req_i.bank == sel_q[bus_req_i.profile])
-             || pend_q[bus_req_i.profile]
+             || pend[bus_req_i.profile]
              || owned[bus_req_i.profile];
     swap_err = |(bus_req_i.swap_mask & owned);
     bus_needs_ram = (bus_req_i.op == PdOpRead) || ((bus_req_i.op == PdOpWrite) && !write_err);
@@ -436,7 +436,7 @@ module imf_pd
   // Grant calibration what predistortion and the bus leave
   always_comb begin
     cal_active   = sel_q[cal_i.profile];
-    cal_write_ok = cal_i.wr_req && cal_i.own && !pend_q[cal_i.profile];
+    cal_write_ok = cal_i.wr_req && cal_i.own && !pend[cal_i.profile];
     for (int b = 0; b < NumBanks; b++) begin
       cal_read_use[b]  = cal_i.rd_req && (cal_active == b[0]) && !pd_use[b] && !bus_use[b];
       cal_write_use[b] = cal_write_ok && (cal_active != b[0]) && !pd_use[b] && !bus_use[b];
@@ -494,43 +494,54 @@ module imf_pd
   // that takes it, and that cycle's record arrives one PFD cycle later still. So a bus request
   // is decided in the second slot 0 after it is taken: against a chirp start there it waits for
   // the next chirp, outside a frame it applies. A calibration request counts in the cycle of the
-  // record on the inputs.
+  // record on the inputs. A chirp-start apply takes only the decided swap and leaves undecided
+  // requests pending, because those completed after the chirp-start edge.
   always_comb begin
     bus_swap = '0;
     if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
       bus_swap = bus_req_i.swap_mask;
     end
-    swap_req = bus_swap;
+    cal_swap = '0;
     if (cal_i.swap_req) begin
-      swap_req[cal_i.profile] = 1'b1;
+      cal_swap[cal_i.profile] = 1'b1;
     end
     decided     = slot0_q ? due_q : '0;
     chirp_apply = slot0_q && rec_i.in_frame && rec_i.chirp_start;
     swap_apply  = '0;
     if (!rec_i.in_frame) begin
-      swap_apply = pend_q & (ready_q | decided);
+      swap_apply = pend & (ready_q | decided);
     end else if (chirp_apply) begin
-      swap_apply = pend_q & ready_q;
+      swap_apply = pend & ready_q;
     end
-    sel_d  = sel_q ^ swap_apply;
-    pend_d = (pend_q & ~swap_apply) | swap_req;
+    sel_d = sel_q ^ swap_apply;
   end
 
   // Age bus requests by PFD cycle until their completion cycle's record is in
+  logic [NumProfiles-1:0] held;
+  logic [NumProfiles-1:0] to_ready;
+
   always_comb begin
-    fresh_d  = (fresh_q & ~swap_apply) | bus_swap;
-    recent_d = recent_q & ~swap_apply;
-    due_d    = due_q & ~swap_apply;
+    fresh_d  = fresh_q | bus_swap;
+    recent_d = recent_q;
+    due_d    = slot0_q ? '0 : due_q;
     if (slot2) begin
       fresh_d  = '0;
-      recent_d = (fresh_q & ~swap_apply) | bus_swap;
-      due_d    = recent_q & ~swap_apply;
+      recent_d = fresh_q | bus_swap;
+      due_d    = recent_q;
     end
-    ready_d = (ready_q & ~swap_apply) | decided;
-    if (cal_i.swap_req) begin
-      ready_d[cal_i.profile] = 1'b1;
+    held     = ready_q & ~swap_apply;
+    to_ready = rec_i.in_frame ? decided : '0;
+    ready_d  = held | to_ready | cal_swap;
+  end
+
+  assign pend = ready_q | fresh_q | recent_q | due_q;
+
+  // Flag requests that merge into one swap
+  always_comb begin
+    merged = (held & to_ready) | (held & cal_swap) | (to_ready & cal_swap) | (bus_swap & fresh_q);
+    if (!rec_i.in_frame) begin
+      merged = merged | (ready_q & decided);
     end
-    ready_d = ready_d & pend_d;
   end
 
   // Note bus writes and swaps that touch a profile
@@ -544,7 +555,6 @@ module imf_pd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_q       <= '0;
-      pend_q      <= '0;
       fresh_q     <= '0;
       recent_q    <= '0;
       due_q       <= '0;
@@ -554,14 +564,13 @@ module imf_pd
       coll_q      <= 1'b0;
     end else begin
       sel_q       <= sel_d;
-      pend_q      <= pend_d;
       fresh_q     <= fresh_d;
       recent_q    <= recent_d;
       due_q       <= due_d;
       ready_q     <= ready_d;
       swap_done_q <= swap_apply;
       bus_touch_q <= bus_touch_d;
-      coll_q      <= |(swap_req & pend_q & ~swap_apply);
+      coll_q      <= |merged;
     end
   end
 
@@ -575,7 +584,7 @@ module imf_pd
     cal_o.rd_data   = ram_rdata[cal_read_bank_q];
     cal_o.wr_gnt    = |cal_write_use;
     cal_o.sel       = sel_q;
-    cal_o.pend      = pend_q;
+    cal_o.pend      = pend;
     cal_o.swap_done = swap_done_q;
     cal_o.bus_touch = bus_touch_q;
   end
@@ -617,14 +626,14 @@ module imf_pd
       OneSwapPerChirp,
       rec_i.in_frame && !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
   `IMF_ASSERT(ChirpStartSkipsUndecided, chirp_apply |-> !(|(swap_apply & ~ready_q)))
-  `IMF_ASSERT(ReadyOnlyWhenPending, !(|(ready_q & ~pend_q)))
+  `IMF_ASSERT(ReadyOnlyWhenPending, !(|(ready_q & ~pend)))
   `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
   `IMF_ASSERT(NoSwapInsideWindow, |swap_apply && slot0_q |-> !win0)
   `IMF_ASSERT(CorrFitsTable, d_win_q |-> corr_wide[DiffW-1] == corr_wide[PdW-1])
   `IMF_ASSERT(ProductWordsAddUp, !$isunknown({c_diff_q, c_frac_q})
                                  |-> prod_words[0] + prod_words[1] == prod_ref)
   `IMF_ASSERT(BusAckOneClock, rsp_q.ack |=> !rsp_q.ack)
-  `IMF_ASSERT(CalWriteShadowOnly, cal_o.wr_gnt |-> !pend_q[cal_i.profile])
+  `IMF_ASSERT(CalWriteShadowOnly, cal_o.wr_gnt |-> !pend[cal_i.profile])
   `IMF_ASSERT_STB(SlotPhase, !slot0_q && !slot1_q)
   `IMF_ASSERT_KNOWN(FcwKnown, fcw_o)
   `IMF_ASSERT_KNOWN(RspKnown, bus_rsp_o.ack)
