@@ -92,6 +92,7 @@ module imf_seq
   logic           [    LoopW-1:0] frames_next;
   logic                           last_of_count_q;
   logic                           apply_q;
+  logic                           counted_start_q;
   logic                           count_lowered;
   logic                           arm_clear_q;
   logic                           flag_sync_q;
@@ -265,7 +266,7 @@ module imf_seq
   end
 
   assign sync_due = pfd_stb_i && event_q[EventW-1];
-  assign accept = sync_due && armed_q[EventW-1] && !sync_busy_q && !rec_q.in_frame;
+  assign accept = pfd_stb_i && armed_q[EventW-1] && !sync_busy_q && !rec_q.in_frame;
   assign sync_hit = (event_seen && event_armed) || (|armed_q) || rec_q.in_frame;
 
   // Track the output-timeline end of the frame
@@ -301,26 +302,30 @@ module imf_seq
   end
 
   // Count frames per arm
-  // A frame whose event was seen before a disarm does not count. A commit
-  // that lowers the count to the frames already run makes the running frame
-  // the last, so the count is compared again in the clock after the apply.
-  assign frames_next = frames_q + LoopW'(counted_q[EventW-1]);
+  // A frame whose event was seen before a disarm does not count. The count
+  // steps in the clock after the frame start, which keeps its incrementer off
+  // the path from the strobe. A commit that lowers the count to the frames
+  // already run makes the running frame the last, so the count is compared
+  // again in the clock after the apply.
+  assign frames_next = frames_q + LoopW'(1);
   assign count_lowered = apply_q && out_busy_q && (frame_cfg_i.count != '0)
                          && (frames_q >= frame_cfg_i.count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_q         <= 1'b0;
+      counted_start_q <= 1'b0;
       frames_q        <= '0;
       last_of_count_q <= 1'b0;
       arm_clear_q     <= 1'b0;
     end else begin
-      apply_q     <= apply;
-      arm_clear_q <= out_end_seen && (last_of_count_q || count_lowered) && arm_i;
+      apply_q         <= apply;
+      counted_start_q <= accept && counted_q[EventW-1];
+      arm_clear_q     <= out_end_seen && (last_of_count_q || count_lowered) && arm_i;
       if (!arm_i) begin
         frames_q        <= '0;
         last_of_count_q <= 1'b0;
-      end else if (accept) begin
+      end else if (counted_start_q) begin
         frames_q        <= frames_next;
         last_of_count_q <= (frame_cfg_i.count != '0) && (frames_next >= frame_cfg_i.count);
       end else if (out_end_seen) begin
@@ -679,6 +684,7 @@ module imf_seq
   `IMF_ASSERT(FetchHold_A, fetch_req_o && !fetch_rsp_i.ack |=> fetch_req_o && $stable(fetch_idx_o)
                            && $stable(fetch_shadow_o))
   `IMF_ASSERT(FetchAckOnReq_A, fetch_rsp_i.ack |-> fetch_req_o)
+  `IMF_ASSERT(ArmedHasEvent_A, !(|(armed_q & ~event_q)))
   `IMF_ASSERT(FrameStartReady_A, accept |-> prep_ready)
   `IMF_ASSERT(ChirpStartReady_A, pfd_stb_i && chirp_begin |-> prep_ready)
   `IMF_ASSERT(NextStartReady_A, rec_o.phase == PhaseReturn |-> next_start_valid_q)
