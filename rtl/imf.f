@@ -15,6 +15,7 @@ ${IMF_ROOT}/rtl/imf_cordic.sv
 ${IMF_ROOT}/rtl/imf_mon.sv
 ${IMF_ROOT}/rtl/imf_cal_div.sv
 ${IMF_ROOT}/rtl/imf_cal_sqrt.sv
+${IMF_ROOT}/rtl/imf_cal_err.sv
 ${IMF_ROOT}/rtl/imf_cal_acc.sv
 ${IMF_ROOT}/rtl/imf_cal_upd.sv
 ${IMF_ROOT}/rtl/imf_cal.sv

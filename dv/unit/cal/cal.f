@@ -1,6 +1,7 @@
 +incdir+${IMF_ROOT}/rtl
 ${IMF_ROOT}/rtl/imf_pkg.sv
 ${IMF_ROOT}/rtl/imf_ram_sp.sv
+${IMF_ROOT}/rtl/imf_cal_err.sv
 ${IMF_ROOT}/rtl/imf_cal_acc.sv
 ${IMF_ROOT}/rtl/imf_cal_div.sv
 ${IMF_ROOT}/rtl/imf_cal_sqrt.sv
