@@ -95,6 +95,9 @@ module imf_cal
 
   // Binning datapath
   logic acc_clear;
+  logic count_restart;
+  logic count_stop;
+  logic collecting;
   logic acc_busy;
   logic [SqSumW-1:0] sq_sum;
   logic [CntW-1:0] count;
@@ -254,10 +257,14 @@ module imf_cal
       && (rec_i.profile == profile);
 
   // Count the pass's chirps and mark the end of the last ramp
+  // Chirps that start after the last ramp end count for the next pass while this one finishes.
+  // Their samples reach the sums and nodes only from their ramp, after an idle of at least 64
+  // cycles, which is later than a discarded, frozen or diverged pass reports. An update drops
+  // them again, since its next pass counts from the swap.
   always_comb begin
     event_in = '0;
     event_in.start = chirp_start;
-    event_in.counted = chirp_start && armed_q && (state_q == StCollect);
+    event_in.counted = chirp_start && armed_q;
     event_in.last_end = ramp_end && last_q;
   end
 
@@ -268,8 +275,14 @@ module imf_cal
       count_q   <= '0;
       events_q  <= '0;
       counted_q <= 1'b0;
-    end else if (!cal_cfg_i.en || restart || acc_clear) begin
+    end else if (!cal_cfg_i.en || restart || count_restart) begin
       armed_q   <= cal_cfg_i.en;
+      last_q    <= 1'b0;
+      count_q   <= '0;
+      events_q  <= '0;
+      counted_q <= 1'b0;
+    end else if (count_stop) begin
+      armed_q   <= 1'b0;
       last_q    <= 1'b0;
       count_q   <= '0;
       events_q  <= '0;
@@ -284,7 +297,9 @@ module imf_cal
         end
       end
       if (event_in.last_end) begin
-        last_q <= 1'b0;
+        armed_q <= 1'b1;
+        last_q  <= 1'b0;
+        count_q <= '0;
       end
       if (event_out.start) begin
         counted_q <= event_out.counted;
@@ -292,7 +307,10 @@ module imf_cal
     end
   end
 
-  assign event_out = events_q[EventDelay-1];
+  assign event_out  = events_q[EventDelay-1];
+
+  // Count samples only while the pass collects, so the next pass's idle samples hold no drain
+  assign collecting = (state_q == StCollect) || (state_q == StWaitEnd);
 
   imf_cal_acc #(
       .SqSumW   (SqSumW),
@@ -303,7 +321,7 @@ module imf_cal
       .rst_ni       (rst_ni),
       .sample_i     (mon_valid_i),
       .mon_i        (mon_i),
-      .counted_i    (counted_q && !event_out.start),
+      .counted_i    (counted_q && !event_out.start && collecting),
       .advance_i    (advance_i),
       .latency_i    (mon_cfg_i.latency),
       .corr_i       (corr_q),
@@ -408,6 +426,8 @@ module imf_cal
   always_comb begin
     state_d        = state_q;
     acc_clear      = 1'b0;
+    count_restart  = 1'b0;
+    count_stop     = 1'b0;
     div_start      = 1'b0;
     root_start     = 1'b0;
     upd_start      = 1'b0;
@@ -430,21 +450,24 @@ module imf_cal
     unique case (state_q)
       StOff: begin
         if (cal_cfg_i.en) begin
-          state_d   = StCollect;
-          acc_clear = 1'b1;
+          state_d       = StCollect;
+          acc_clear     = 1'b1;
+          count_restart = 1'b1;
         end
       end
       StCollect: begin
         if (pd_i.swap_done[profile]) begin
-          acc_clear = 1'b1;
+          acc_clear     = 1'b1;
+          count_restart = 1'b1;
         end else if (event_in.last_end) begin
           state_d = StWaitEnd;
         end
       end
       StWaitEnd: begin
         if (pd_i.swap_done[profile]) begin
-          state_d   = StCollect;
-          acc_clear = 1'b1;
+          state_d       = StCollect;
+          acc_clear     = 1'b1;
+          count_restart = 1'b1;
         end else if (event_out.last_end) begin
           state_d = StDrain;
         end
@@ -483,6 +506,7 @@ module imf_cal
           div_flag_d     = 1'b1;
           swap_req_d     = 1'b1;
           prev_valid_d   = 1'b0;
+          count_stop     = 1'b1;
           state_d        = StStopped;
         end else if (cal_cfg_i.freeze) begin
           publish        = 1'b1;
@@ -491,8 +515,9 @@ module imf_cal
           state_d        = StCollect;
           acc_clear      = 1'b1;
         end else begin
-          upd_start = 1'b1;
-          state_d   = StUpdate;
+          upd_start  = 1'b1;
+          count_stop = 1'b1;
+          state_d    = StUpdate;
         end
       end
       StUpdate: begin
@@ -503,6 +528,7 @@ module imf_cal
           prev_valid_d   = 1'b0;
           state_d        = StCollect;
           acc_clear      = 1'b1;
+          count_restart  = 1'b1;
         end else if (upd_done) begin
           publish        = 1'b1;
           publish_result = CalResUpdated;
@@ -513,8 +539,9 @@ module imf_cal
       end
       StWaitSwap: begin
         if (pd_i.swap_done[profile]) begin
-          state_d   = StCollect;
-          acc_clear = 1'b1;
+          state_d       = StCollect;
+          acc_clear     = 1'b1;
+          count_restart = 1'b1;
         end
       end
       StStopped: begin
@@ -556,7 +583,7 @@ module imf_cal
     if (restart && !en_q) begin
       passes_d = '0;
     end
-    if (pd_i.bus_touch[profile]) begin
+    if (pd_i.bus_touch[profile] || (profile != profile_q) || commit_apply_i) begin
       prev_valid_d = 1'b0;
     end
   end
@@ -644,6 +671,8 @@ module imf_cal
                         square_done, square_rem_nonzero, mean_done, mean_quot[SlopeSumW-1:CalMeanW],
                         rec_i.frame_start, rec_i.frame_end, rec_i.k, rec_i.adc, rec_i.chirp};
 
+  `IMF_ASSERT(LastEndWhileCollecting,
+              event_in.last_end && cal_cfg_i.en && !restart |-> state_q == StCollect)
   `IMF_ASSERT(DividersIdleAtStart, div_start |-> !square_busy && !mean_busy)
   `IMF_ASSERT(DivideWithSamples, div_start |-> count != '0)
   `IMF_ASSERT(RootAfterDivide, root_start |-> !square_busy && !mean_busy)
