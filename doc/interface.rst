@@ -455,7 +455,9 @@ Binning
 ~~~~~~~
 
 A sample with k_m >= 0 has table position x = k_m x ``pd_step`` (8.24).
-Samples with x >= 255 x 2^24 are dropped. With i = x[31:24], f = x[23:14] and
+Samples with x >= 255 x 2^24 are not binned, but they still count for the
+square sum, the count and the slope sums below. With i = x[31:24],
+f = x[23:14] and
 
   w = floor(e x ``pd_step`` / 2^21)
 
@@ -476,9 +478,23 @@ sum and one to a slope count.
 Pass
 ~~~~
 
-A pass is K chirps of the calibrated profile that started after the later of
-the enable, the last swap of that profile, and the previous pass's end. When
-the K-th chirp's ramp has ended and its samples have been binned:
+A pass is K chirps of the calibrated profile. Every point in time below is a
+clock of the output timeline. A chirp starts in the clock in which
+``chirp_start_o`` is asserted, and its ramp ends in the first clock after its
+last ramp cycle. A chirp counts for a pass when it starts in a later clock than
+each of the following:
+
+* the clock in which ``CAL_CTRL.en`` is set, ``CAL_CTRL.profile`` changes or a
+  commit is applied,
+* the clock in which the last swap of the profile applies,
+* the end of the previous pass.
+
+A pass that is discarded, frozen or diverged ends in the clock in which the ramp
+of its K-th chirp ends. A pass that updates the table ends when its swap
+applies. The next pass can therefore count chirps while the engine still
+evaluates the previous one, and the rule does not depend on how long the
+evaluation takes. After a diverged pass the engine stops and counts no chirp.
+When the K-th chirp's ramp has ended and its samples have been binned:
 
 #. If the count is zero or below ``CAL_MIN_SAMPLES``, the pass is discarded.
    A pass without an accepted ``adc`` sample has no rms, so it is discarded
@@ -502,22 +518,92 @@ the K-th chirp's ramp has ended and its samples have been binned:
    active bank, and U is mirrored about the end nodes: U[-1] = U[1],
    U[-2] = U[2], U[256] = U[254] and U[257] = U[253]. A swap is requested.
    The result is *updated*.
-#. The previous rms is set to rms. The previous-valid bit is set if the pass
-   ended in an update swap and cleared otherwise (a frozen pass clears it).
+#. The previous rms is set to rms. The previous-valid bit is set by an update
+   and cleared by every other result that reaches step 2.
 
-Every pass that reaches step 2 or is discarded sets the pass-done flag and
-increments ``CAL_PASSES``. ``CAL_PASSES``, ``CAL_RMS``, ``CAL_MEAN`` and the
-result in ``CAL_STATUS`` change in the same clock, together with the flags of
-the pass.
-
-The previous-valid bit is also cleared when calibration is enabled, when
-``CAL_CTRL.profile`` changes, on a commit and on any bus write or bus swap
-request that touches the calibrated profile's table. Clearing
-``CAL_CTRL.en``, changing ``CAL_CTRL.profile`` or applying a commit ends a pass
-in progress without a result or swap. An update takes at most 900 clocks, plus one clock for every bus access
-to a bank RAM during it. The
-learned slope is only as accurate as ``CAL_BEAT_NOM``, and ``CAL_MEAN``
+The learned slope is only as accurate as ``CAL_BEAT_NOM``, and ``CAL_MEAN``
 reports the residual so that software can trim it.
+
+Reporting
+~~~~~~~~~
+
+Every pass that reaches step 2 or is discarded is reported in one clock. In
+that clock ``CAL_PASSES`` is incremented, the pass-done flag is set and
+``CAL_RMS``, ``CAL_MEAN``, the result and the previous-valid bit in
+``CAL_STATUS`` and the converged and diverged flags take their new values.
+The swap request of a diverged pass or of an update is presented to
+predistortion in that clock too. Fields that a result does not change hold
+their value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - ``CAL_RMS``, ``CAL_MEAN``, converged flag
+     - Result field
+     - Previous valid
+     - Swap request
+   * - discarded
+     - hold
+     - discarded
+     - hold
+     - none
+   * - frozen
+     - new
+     - none
+     - cleared
+     - none
+   * - diverged
+     - new
+     - diverged, stopped bit set
+     - cleared
+     - rollback swap
+   * - updated
+     - new
+     - updated
+     - set
+     - update swap
+   * - update stopped by a bus swap
+     - new
+     - none
+     - cleared
+     - none
+
+An update that a bus swap of the profile stops before its swap request is
+reported with the result *none* and counts in ``CAL_PASSES``. The report
+shows within these bounds, counted from the clock in which the K-th chirp's
+ramp ends to the first clock that shows it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Report at most
+   * - discarded
+     - 54 clocks
+   * - frozen or diverged
+     - 129 clocks
+   * - updated, with its swap request
+     - 1,029 clocks, plus one clock for every bus access to a bank RAM during
+       the update
+
+An update, from the decision to the swap request, takes at most 900 clocks
+plus one clock for every bus access to a bank RAM during it.
+
+``CAL_CTRL`` writes act as follows. Setting ``en`` clears ``CAL_PASSES`` and
+the previous-valid bit and starts counting chirps. Clearing ``en`` clears the
+busy and stopped bits and ends a pass in progress without a result or swap.
+Changing ``profile`` or applying a commit while the engine is enabled ends a
+pass in progress in the same way and starts a new count. A profile change or a
+commit clears the previous-valid bit also while the engine is disabled, as does
+any bus write or bus swap request that touches the calibrated profile's table.
+None of these changes ``CAL_RMS``, ``CAL_MEAN`` or the result, and only
+setting ``en`` changes ``CAL_PASSES``. A stopped engine stays stopped until
+``en`` is cleared, and clearing it is enough to clear the stopped bit. Busy
+shows a ``CAL_CTRL`` write in the first clock after the clock in which the
+write completes, and the stopped bit, the previous-valid bit and
+``CAL_PASSES`` in the second, so a read that follows the write always shows
+them.
 
 Idle and return for a valid reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

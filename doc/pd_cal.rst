@@ -67,6 +67,11 @@ clock after it is taken, so a bus access completes within 5 clocks. An error
 answer needs no RAM. Calibration writes are granted only while ``pend[p]`` is
 clear.
 
+A calibration read or write is granted in the clock of its request, when the
+RAM is free in that clock, and a request that is not granted must be held.
+A granted write is written at the end of its clock. The data of a granted read
+come with ``rd_valid`` in the next clock, one clock after the grant.
+
 Swaps
 -----
 
@@ -116,7 +121,11 @@ Calibration pipeline
 --------------------
 
 ``imf_cal_acc`` takes one accepted monitor sample every 12 clocks at most, as
-the monitor hands them over, and has twenty register stages. Every multiply is
+the monitor hands them over, and has twenty register stages. Its front end
+``imf_cal_err`` holds stages 0 to 9, from the capture to the saturated error,
+and hands the stage 9 sample and the addends of the count and the slope sums
+to ``imf_cal_acc``, which holds stages 10 to 19, the sums and the accumulator
+RAM. Every multiply is
 split into products of digits of at most 10 bits, which later stages sum, and
 every add wider than about 26 bits takes two stages (the slope sum three), the
 lower part keeping its carry for the next. The synthesis tool trades spare
@@ -228,11 +237,19 @@ clocks, so each event meets the samples of its own clock.
 Pass and update sequence
 ------------------------
 
-A chirp of ``CAL_CTRL.profile`` counts for the pass when it starts in the
-output timeline after the engine was enabled, after the profile's last swap
-and after the previous pass ended. After the ramp of the K-th chirp has ended
-and the delayed end event has drained the pipeline, the engine runs these
-steps.
+``imf_cal`` counts the chirp starts of ``CAL_CTRL.profile`` in the output
+record as it arrives. A discarded, frozen or diverged pass ends at the ramp end
+of its K-th chirp, so the count for the next pass starts again at that ramp
+end, while the engine still evaluates the pass. An update drops those chirps
+when it starts and counts again from the clock in which its swap applies, as
+do a bus swap, an enable, a profile change and a commit. The chirps counted
+early reach the sums and the nodes only from their ramp, after an idle of at
+least 64 PFD cycles (192 clocks), and a frozen or diverged pass reports within
+129 clocks of its ramp end, so the sums and the nodes are free again by then.
+While the engine evaluates a pass, the samples it accepts are marked as not
+counted, so the drain does not wait for them. After the ramp of the K-th chirp
+has ended and the delayed end event has drained the pipeline, the engine runs
+these steps.
 
 #. Discard the pass if the count is zero or below ``CAL_MIN_SAMPLES``. A
    register compares the count with the minimum in every clock, which is
