@@ -600,10 +600,9 @@ any bus write or bus swap request that touches the calibrated profile's table.
 None of these changes ``CAL_RMS``, ``CAL_MEAN`` or the result, and only
 setting ``en`` changes ``CAL_PASSES``. A stopped engine stays stopped until
 ``en`` is cleared, and clearing it is enough to clear the stopped bit. Busy
-shows a ``CAL_CTRL`` write in the first clock after the clock in which the
-write completes, and the stopped bit, the previous-valid bit and
-``CAL_PASSES`` in the second, so a read that follows the write always shows
-them.
+takes its new value in the clock in which a ``CAL_CTRL`` write completes, and
+the stopped bit, the previous-valid bit and ``CAL_PASSES`` take theirs in the
+next clock, so a read that follows the write always shows them.
 
 Idle and return for a valid reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
