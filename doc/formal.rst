@@ -7,11 +7,11 @@ proof that fails, times out or ends undecided fails the target.
 
 Each proof has a harness (``*_fv.sv``) that instantiates one unit with free
 inputs and starts it in reset. The properties sit in a module of their own
-(``*_props.sv``). The bind file attaches the modules of the predistortion unit
-and the modulator to their units, so the formal tools read the same text as
-the simulator: ``formal/props.f`` compiles the property modules and the bind
-file into the top-level bench, and every simulation runs them as concurrent
-assertions. There the assumptions run as assertions too, and check that the
+(``*_props.sv``). ``formal/imf_props_bind.sv`` and the bind files it
+includes attach the property modules to their units, so the formal tools read
+the same text as the simulator. Each proof reads the bind file of its own unit
+only. ``formal/props.f`` compiles the property modules and the binds into the
+top-level bench, and every simulation runs them as concurrent assertions. There the assumptions run as assertions too, and check that the
 rest of the design keeps the protocol that the proofs take for granted.
 
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
@@ -19,26 +19,74 @@ the units stay out of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 20 40
+   :widths: 16 13 17 28 26
 
    * - Proof
      - Unit
-     - Kind
+     - Method and depth
      - Properties
+     - Assumptions
    * - ``imf_regs_apb``
      - ``imf_regs``
      - bounded, 16 clocks
      - APB slave: wait state, register accesses in two clocks, error only
        with ready, read data zero outside a read, quiet in reset
+     - APB requester rules, table answer only with a request
+   * - ``imf_regs_fetch``
+     - ``imf_regs_tab``
+     - k-induction of depth 8, unbounded
+     - every fetch answered once, four clocks after it is first seen, with
+       the entry and phase code of the side asked for
+     - the sequencer's request rules
    * - ``imf_pd_banks``
      - ``imf_pd``
      - k-induction of depth 12, unbounded
      - bank RAM ownership, bank select and pending swaps, swap deadline,
        bus answer
+     - strobe, record and bus request rules
    * - ``imf_mash_inv``
      - ``imf_mash``
      - k-induction of depth 8, unbounded
      - stage sums and carries, noise term, invariant of unclamped moduli
+     - strobe
+
+Table fetch
+-----------
+
+Properties of ``imf_regs_tab``, after the *Table RAMs and the fetch* section
+of the register file note. The harness drives the fetch port, the commit
+apply and the bus port of the unit with free inputs. The property module
+keeps its own copy of the table roles, toggled by every ``commit_apply_i``,
+and follows one request from the clock in which it is first seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``FetchAckOnce_A``, ``FetchAgeInRange_A``
+     - ``ack`` is high exactly in the fourth clock after the clock that first
+       sees a request, and in no other clock
+   * - ``FetchEntryRead_A``
+     - in that first clock the RAM of the side asked for (``fetch_shadow_i``
+       against the roles) is read at ``fetch_idx_i``, with no write
+   * - ``FetchPcodeRead_A``
+     - two clocks later the phase-code RAM of the same pair is read at the
+       entry's ``pcode``, with no write
+   * - ``FetchAnswerData_A``
+     - the answer carries the entry and the phase code that those two reads
+       returned
+   * - ``FetchRoleTracked_A``
+     - the unit's role bit equals the copy kept from the commits
+
+Assumed, as the sequencer guarantees: the request stays high and
+``fetch_idx_i`` and ``fetch_shadow_i`` stay unchanged until ``ack``, and the
+request is low in the clock after ``ack``. The commit apply and every bus
+input are free, so a commit during a fetch and bus requests in every clock are
+covered. The RAMs stay in the model, and the data properties compare the
+answer with the words that the RAM ports returned, so they rest on the
+one-clock read latency of ``imf_ram_sp``.
 
 Table banks
 -----------
@@ -205,3 +253,11 @@ that property taken out of the copy.
      - ``NoiseRange_A``
    * - integer part of the next sample in the sum
      - ``Invariant_A``
+   * - fetch side taken again in the phase-code clock instead of latched
+     - ``FetchPcodeRead_A``
+   * - fetch answer one clock late
+     - ``FetchAckOnce_A``
+   * - fetch reads the other side of the one asked for
+     - ``FetchEntryRead_A``
+   * - answer phase code taken from the other RAM pair
+     - ``FetchAnswerData_A``

@@ -9,7 +9,7 @@ multiclock off
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_pd_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv rtl/imf_pd.sv rtl/imf_mash.sv formal/imf_apb_props.sv formal/imf_pd_props.sv formal/imf_mash_props.sv formal/imf_props_bind.sv formal/imf_pd_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_pd_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv rtl/imf_pd.sv rtl/imf_mash.sv formal/imf_pd_props.sv formal/imf_pd_bind.sv formal/imf_pd_fv.sv
 prep -top imf_pd_fv
 
 [files]
@@ -20,8 +20,6 @@ rtl/imf_regs_tab.sv ../rtl/imf_regs_tab.sv
 rtl/imf_regs.sv ../rtl/imf_regs.sv
 rtl/imf_pd.sv ../rtl/imf_pd.sv
 rtl/imf_mash.sv ../rtl/imf_mash.sv
-formal/imf_apb_props.sv imf_apb_props.sv
 formal/imf_pd_props.sv imf_pd_props.sv
-formal/imf_mash_props.sv imf_mash_props.sv
-formal/imf_props_bind.sv imf_props_bind.sv
+formal/imf_pd_bind.sv imf_pd_bind.sv
 formal/imf_pd_fv.sv imf_pd_fv.sv
