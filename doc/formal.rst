@@ -44,6 +44,12 @@ the units stay out of them.
      - bank RAM ownership, bank select and pending swaps, swap deadline,
        bus answer
      - strobe, record and bus request rules
+   * - ``imf_pd_swaps``
+     - ``imf_pd``
+     - k-induction of depth 12, unbounded
+     - every accepted swap request applied once, at its chirp start or
+       outside a frame, merged requests flagged
+     - strobe, bus request rules
    * - ``imf_mash_inv``
      - ``imf_mash``
      - k-induction of depth 8, unbounded
@@ -146,6 +152,64 @@ and the ``swap_done`` and ``bus_touch`` pulses. ``OneSwapPerChirp_A`` follows
 from ``SwapAtChirpStart_A``, because a record holds ``chirp_start`` for one
 slot 0 only; it stays as a check of its own. The deadline holds only while no
 lead frame runs; inside a frame no bound is proved.
+
+Swap requests
+-------------
+
+Properties of ``imf_pd``, after the *Tables and banks* section of the
+interface specification and the *Swaps* section of the predistortion note.
+They look at the unit from its ports only. A request is accepted when the
+engine raises ``cal_i.swap_req``, or when a bus swap is answered without error
+(it was taken in the clock before the answer). A swap is applied when
+``cal_o.sel[p]`` toggles. The property module counts per profile the swaps
+owed, that is accepted and not yet applied, and the point from which each one
+is due:
+
+* a calibration request from the clock after it is taken,
+* a bus request from its second slot 0 after the clock that took it, which
+  decides it.
+
+A due swap must be applied at the next slot 0 of a record with
+``chirp_start`` inside a lead frame, and in the first clock whose record is
+outside a lead frame. A bus request is also due at its deciding slot 0 when
+that record is outside a frame. Every check looks one clock back, at the
+requests taken and the swaps applied in the previous clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``SwapOnlyWhenOwed_A``
+     - ``sel[p]`` toggles only while a swap of p is owed, so no request is
+       applied twice and no swap happens without a request
+   * - ``SwapDueApplied_A``
+     - a due swap is applied at the point named above, so no request is lost
+   * - ``SwapPendIsOwed_A``
+     - ``pend[p]`` is set exactly while a swap of p is owed
+   * - ``SwapMergeFlagged_A``
+     - ``flag_coll_o`` pulses exactly for a request that meets an owed swap
+       of its profile that is not applied in the same clock
+   * - ``SwapReadyLemma_A`` to ``SwapModelLemma_A``
+     - lemmas that tie the aging and ready bits of the unit to the count, so
+       that the induction closes
+
+Assumed: the strobe is high one clock in three, and a bus request stays
+unchanged until its answer and drops in the clock after it. Records, profiles
+and every calibration input are free, so records may change in any clock.
+
+Not proved: that a swap is never applied earlier than its due point. The
+lemmas bound the unit's ready bits from one side only, because of the case
+below.
+
+A bus swap of profile p that the unit takes in the slot 0 clock in which it
+applies an earlier swap of p, while an older bus request of p is decided in
+that same clock, is marked ready at once. The ``decided`` term of
+``ready_d`` is not masked by the apply. Outside a frame the new swap then
+applies in the next clock, before its own bus write completes and before its
+deciding slot 0. A property that forbids this (a swap applies only once it is
+due) fails in a bounded run of 20 clocks, so it is not part of the proof.
 
 Modulator
 ---------
@@ -261,3 +325,11 @@ that property taken out of the copy.
      - ``FetchEntryRead_A``
    * - answer phase code taken from the other RAM pair
      - ``FetchAnswerData_A``
+   * - a merged request not flagged when it meets the apply clock
+     - ``SwapMergeFlagged_A``
+   * - an apply clears ``pend`` after the request of the same clock is added
+     - ``SwapPendIsOwed_A``
+   * - a calibration request does not set ``ready``
+     - ``SwapReadyLemma_A``, and ``SwapDueApplied_A`` without the lemmas
+   * - a new request toggles ``sel`` at once
+     - ``SwapOnlyWhenOwed_A``

@@ -19,3 +19,4 @@ bind imf_regs imf_apb_props u_apb_props (
 `include "imf_pd_bind.sv"
 `include "imf_mash_bind.sv"
 `include "imf_fetch_bind.sv"
+`include "imf_swap_bind.sv"
