@@ -32,6 +32,12 @@ the units stay out of them.
      - APB slave: wait state, register accesses in two clocks, error only
        with ready, read data zero outside a read, quiet in reset
      - APB requester rules, table answer only with a request
+   * - ``imf_regs_commit``
+     - ``imf_regs``
+     - k-induction of depth 3, unbounded
+     - active profiles, frame settings and table roles change only at the
+       apply edge, all of them there, shadow copy frozen while pending
+     - APB requester rules, apply only while pending
    * - ``imf_regs_fetch``
      - ``imf_regs_tab``
      - k-induction of depth 8, unbounded
@@ -55,6 +61,51 @@ the units stay out of them.
      - k-induction of depth 8, unbounded
      - stage sums and carries, noise term, invariant of unclamped moduli
      - strobe
+
+Commit
+------
+
+Properties of ``imf_regs``, after the *Configuration and commit* section of
+the interface specification and the *Commit* section of the register file
+note. The harness drives every input of the unit freely. The active copies
+are the ``ACTIVE`` profile words, ``frame_cfg_o`` (which holds the frame
+settings and ``CAL_ADVANCE``) and the role bit of the chirp and phase-code RAM
+pairs, read from ``imf_regs_tab``. Each property compares a clock with the one
+before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CommitActiveHeld_A``
+     - without ``commit_apply_i`` in the previous clock, no active profile
+       word, frame setting or table role changes
+   * - ``CommitAllCopied_A``
+     - after an apply, every active profile word equals its shadow word,
+       ``frame_cfg_o`` equals the shadow frame settings as they run (a
+       ``last`` below ``first`` replaced by ``first``, zero loops by 1), and
+       the table roles have swapped, all at that one edge
+   * - ``CommitShadowFrozen_A``
+     - while a commit is pending, no shadow profile word or frame setting
+       changes
+   * - ``CommitTablesFrozen_A``
+     - while a commit is pending, no chirp or phase-code RAM is written
+   * - ``CommitActiveTableKept_A``
+     - the RAM that holds an active table is never written
+   * - ``CommitTabReqLemma_A`` to ``CommitTabWriteLemma_A``
+     - lemmas on the bus state machine and the table request, so that the
+       induction closes
+
+Together these say that the configuration that runs after an apply is the
+one that was written before the commit, and that it arrives in one clock.
+
+Assumed: the APB requester keeps ``penable_i`` only with ``psel_i``, holds
+address, direction, data and strobes from the setup clock until
+``pready_o`` and drops ``penable_i`` after it, and the sequencer raises
+``commit_apply_i`` only while the commit is pending (``ApplyWhilePending_A``
+in the unit checks that in simulation). The fetch port is free.
 
 Table fetch
 -----------
@@ -333,3 +384,13 @@ that property taken out of the copy.
      - ``SwapReadyLemma_A``, and ``SwapDueApplied_A`` without the lemmas
    * - a new request toggles ``sel`` at once
      - ``SwapOnlyWhenOwed_A``
+   * - table roles kept when the apply meets a running fetch
+     - ``CommitAllCopied_A``
+   * - frame settings copied in every pending clock
+     - ``CommitActiveHeld_A``
+   * - profile writes taken while a commit is pending
+     - ``CommitShadowFrozen_A``
+   * - chirp table writes not counted as shadow writes
+     - ``CommitTabWriteLemma_A``
+   * - bus table write granted to the active RAM
+     - ``CommitActiveTableKept_A``
