@@ -56,6 +56,12 @@ the units stay out of them.
      - every accepted swap request applied once, at its chirp start or
        outside a frame, merged requests flagged
      - strobe, bus request rules
+   * - ``imf_cal_progress``
+     - ``imf_cal``
+     - k-induction of depth 4, unbounded
+     - after the K-th ramp end, the waiting for the delayed end, the two
+       divisions, the root and the decision each end within their clocks
+     - none
    * - ``imf_mash_inv``
      - ``imf_mash``
      - k-induction of depth 8, unbounded
@@ -262,6 +268,54 @@ applies in the next clock, before its own bus write completes and before its
 deciding slot 0. A property that forbids this (a swap applies only once it is
 due) fails in a bounded run of 20 clocks, so it is not part of the proof.
 
+Calibration pass end
+--------------------
+
+Properties of ``imf_cal``, after the *Pass* section of the interface
+specification and the *Pass and update sequence* section of the predistortion
+note. Once the engine has taken the end of the K-th ramp of a pass, it runs
+through these states, and each must end within a fixed number of clocks. The
+property module counts the clocks spent in the current state, from 0 in its
+first clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CalWaitEndBound_A``, ``CalWaitEndLine_A``
+     - the wait for the delayed ramp end lasts at most 27 clocks
+       (``MonPipeLat``), and the end event sits in the event line at the
+       place that the wait has reached
+   * - ``CalDivideBound_A``, ``CalDivideSteps_A``, ``CalDivideRange_A``
+     - the divisions end after at most 48 clocks in the division state, and
+       a divider still running from an ended pass finishes sooner
+   * - ``CalRootBound_A``, ``CalRootSteps_A``
+     - the root ends after 24 clocks in the root state, with its done pulse
+       in the last one
+   * - ``CalDecideOnce_A``
+     - the decision takes one clock
+
+The harness drives every input of the engine freely, the monitor output and
+the predistortion answers included. The accumulator RAM of ``imf_cal_acc``
+stays in the model. No assumption is needed, because each bound holds
+whatever the inputs do. A pass that a ``CAL_CTRL`` write, a commit or a swap
+ends leaves these states, and the bounds still hold.
+
+Not proved: the drain of the accumulator pipeline before the division and
+the update itself. The drain waits until no counted sample is in the
+pipeline, which depends on the monitor handing over no counted sample after
+the end of the K-th ramp. The update is bounded by 900 clocks in the
+specification, plus one clock for every bus access to a bank RAM during it.
+With the table slots modelled as free grants, refused only in the two
+predistortion slots of each PFD cycle, a bounded run to 905 clocks did not
+finish within 10 minutes, so the update bound is not part of ``make formal``.
+From the note, the sum of the proved bounds and the update gives the time from
+the K-th ramp end to the result: 27 + drain + 49 + 25 + 1 clocks to the
+decision, where a discarded, diverged or frozen pass reports, and the update
+before an updated pass reports.
+
 Modulator
 ---------
 
@@ -394,3 +448,9 @@ that property taken out of the copy.
      - ``CommitTabWriteLemma_A``
    * - bus table write granted to the active RAM
      - ``CommitActiveTableKept_A``
+   * - event line of the engine one entry longer
+     - ``CalWaitEndBound_A``
+   * - divider runs one step more
+     - ``CalDivideRange_A``
+   * - square root runs one step more
+     - ``CalRootSteps_A``

@@ -21,3 +21,4 @@ bind imf_regs imf_apb_props u_apb_props (
 `include "imf_fetch_bind.sv"
 `include "imf_swap_bind.sv"
 `include "imf_commit_bind.sv"
+`include "imf_cal_bind.sv"

@@ -5,4 +5,5 @@ ${IMF_ROOT}/formal/imf_mash_props.sv
 ${IMF_ROOT}/formal/imf_fetch_props.sv
 ${IMF_ROOT}/formal/imf_swap_props.sv
 ${IMF_ROOT}/formal/imf_commit_props.sv
+${IMF_ROOT}/formal/imf_cal_props.sv
 ${IMF_ROOT}/formal/imf_props_bind.sv
