@@ -11,8 +11,9 @@ inputs and starts it in reset. The properties sit in a module of their own
 includes attach the property modules to their units, so the formal tools read
 the same text as the simulator. Each proof reads the bind file of its own unit
 only. ``formal/props.f`` compiles the property modules and the binds into the
-top-level bench, and every simulation runs them as concurrent assertions. There the assumptions run as assertions too, and check that the
-rest of the design keeps the protocol that the proofs take for granted.
+top-level bench, and every simulation runs them as concurrent assertions.
+There the assumptions run as assertions too, and check that the rest of the
+design keeps the protocol that the proofs take for granted.
 
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
 the units stay out of them.
@@ -73,7 +74,8 @@ Commit
 
 Properties of ``imf_regs``, after the *Configuration and commit* section of
 the interface specification and the *Commit* section of the register file
-note. The harness drives every input of the unit freely. The active copies
+note. The harness drives every input of the unit, constrained only by the
+assumptions below. The active copies
 are the ``ACTIVE`` profile words, ``frame_cfg_o`` (which holds the frame
 settings and ``CAL_ADVANCE``) and the role bit of the chirp and phase-code RAM
 pairs, read from ``imf_regs_tab``. Each property compares a clock with the one
