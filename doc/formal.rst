@@ -310,9 +310,11 @@ the update itself. The drain waits until no counted sample is in the
 pipeline, which depends on the monitor handing over no counted sample after
 the end of the K-th ramp. The update is bounded by 900 clocks in the
 specification, plus one clock for every bus access to a bank RAM during it.
-With the table slots modelled as free grants, refused only in the two
-predistortion slots of each PFD cycle, a bounded run to 905 clocks did not
-finish within 10 minutes, so the update bound is not part of ``make formal``.
+A separate check of ``imf_cal_upd`` alone, with grants refused only in the
+two predistortion slots of each PFD cycle and no bus access, gave no answer:
+a bounded run to 905 clocks was stopped after 7 minutes at clock 901, and a
+PDR run was stopped after 15 minutes. The update bound is therefore neither
+proved nor part of ``make formal``.
 From the note, the sum of the proved bounds and the update gives the time from
 the K-th ramp end to the result: 27 + drain + 49 + 25 + 1 clocks to the
 decision, where a discarded, diverged or frozen pass reports, and the update
