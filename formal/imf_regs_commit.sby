@@ -9,7 +9,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_commit_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs.sv formal/imf_commit_props.sv formal/imf_commit_bind.sv formal/imf_commit_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_commit_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_regs_tab.sv rtl/imf_regs_ctrl.sv rtl/imf_regs.sv formal/imf_commit_props.sv formal/imf_commit_bind.sv formal/imf_commit_fv.sv
 prep -top imf_commit_fv
 
 [files]
@@ -17,6 +17,7 @@ rtl/imf_pkg.sv ../rtl/imf_pkg.sv
 rtl/imf_assert.svh ../rtl/imf_assert.svh
 rtl/imf_ram_sp.sv ../rtl/imf_ram_sp.sv
 rtl/imf_regs_tab.sv ../rtl/imf_regs_tab.sv
+rtl/imf_regs_ctrl.sv ../rtl/imf_regs_ctrl.sv
 rtl/imf_regs.sv ../rtl/imf_regs.sv
 formal/imf_commit_props.sv imf_commit_props.sv
 formal/imf_commit_bind.sv imf_commit_bind.sv
