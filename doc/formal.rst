@@ -262,13 +262,24 @@ Not proved: that a swap is never applied earlier than its due point. The
 lemmas bound the unit's ready bits from one side only, because of the case
 below.
 
-A bus swap of profile p that the unit takes in the slot 0 clock in which it
-applies an earlier swap of p, while an older bus request of p is decided in
-that same clock, is marked ready at once. The ``decided`` term of
-``ready_d`` is not masked by the apply. Outside a frame the new swap then
-applies in the next clock, before its own bus write completes and before its
-deciding slot 0. A property that forbids this (a swap applies only once it is
-due) fails in a bounded run of 20 clocks, so it is not part of the proof.
+A bus request counts as accepted in the clock in which the unit takes it,
+two clocks before its APB write completes. The specification places the
+request in the PFD cycle of that completion. Two consequences lie outside the
+proof, and both are faults of the design against the specification:
+
+* A bus swap of profile p that the unit takes in the slot 0 clock in which it
+  applies an earlier swap of p, while an older bus request of p is decided in
+  that same clock, is marked ready at once, because the ``decided`` term of
+  ``ready_d`` is not masked by the apply. Outside a frame the new swap then
+  applies in the next clock, before its own bus write completes and before
+  its deciding slot 0. A property that forbids this (a swap applies only once
+  it is due) fails in a bounded run of 20 clocks.
+* A bus swap taken while an earlier swap of p is pending merges with it at
+  once. When the pending swap applies between the take and the completion of
+  the write, the new request is lost, although its write completes after the
+  apply. This is the ``swap_near_start`` fault of the verification notes.
+  With acceptance moved to the completing clock, the proof fails on the first
+  case before it reaches this one.
 
 Calibration pass end
 --------------------
