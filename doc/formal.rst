@@ -18,6 +18,10 @@ design keeps the protocol that the proofs take for granted.
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
 the units stay out of them.
 
+``make formal`` took 6 minutes 51 seconds on a shared machine, most of it in
+``imf_mash_inv`` (279 s) and ``imf_regs_apb`` (56 s). The other five proofs
+took 3 to 32 s each.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 13 17 28 26
