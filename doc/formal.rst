@@ -330,10 +330,11 @@ two predistortion slots of each PFD cycle and no bus access, gave no answer:
 a bounded run to 905 clocks was stopped after 7 minutes at clock 901, and a
 PDR run was stopped after 15 minutes. The update bound is therefore neither
 proved nor part of ``make formal``.
-From the note, the sum of the proved bounds and the update gives the time from
-the K-th ramp end to the result: 27 + drain + 49 + 25 + 1 clocks to the
-decision, where a discarded, diverged or frozen pass reports, and the update
-before an updated pass reports.
+From the note, the sum of the proved bounds, the drain and the update gives
+the time from the K-th ramp end to the result: 27 + 16 + 49 + 25 + 1 clocks
+to the decision, where a discarded, diverged or frozen pass reports, with the
+16 clocks of the drain taken from the note and not proved, and the update on
+top of that before an updated pass reports.
 
 Modulator
 ---------
