@@ -741,8 +741,15 @@ package imf_model_pkg;
         ev.sample.accepted = r.accepted;
         ev.sample.first = r.first;
         ev.sample.slope_err = r.slope_err;
+
+        // Place the sample ahead of the chirp start and ramp end events of its clock. A strobe
+        // sampled at a PFD edge belongs to the cycle before that edge, so the last ramp sample
+        // of a pass is binned before the ramp end that evaluates the pass.
         at = cal_events.size();
-        while (at > 0 && cal_events[at-1].clk > ev.clk) at--;
+        while (at > 0 && (cal_events[at-1].clk > ev.clk ||
+                          (cal_events[at-1].clk == ev.clk &&
+                           cal_events[at-1].kind inside {CalEvChirpStart, CalEvRampEnd})))
+          at--;
         cal_events.insert(at, ev);
       end
     endfunction
