@@ -300,6 +300,7 @@ task automatic rand_commit();
   bit with_arm;
   bit busy;
   if (!rand_commit_settled() || model.frame_pending || !rand_ctrl_ok()) return;
+  if (rand_cal_loop && rand_cal_on) return;
   with_arm = !model.arm && (rnd() % 3 == 0);
   busy = model.lead_busy();
 
@@ -569,6 +570,7 @@ task automatic rand_cal_enable();
   int unsigned candidates[$];
   int unsigned p;
   bit freeze;
+  if (rand_cal_loop && model.commit_pending) return;
   for (int q = 0; q < NumProfiles; q++) if (rand_cal_candidate(q)) candidates.push_back(q);
   if (candidates.size() == 0) return;
   p = candidates[rnd()%candidates.size()];
@@ -598,14 +600,43 @@ endfunction
 
 // Toggle freeze, outside the closed loop only while the beat is off
 task automatic rand_cal_freeze();
+  bit settled;
   if (rand_cal_beat && !rand_cal_loop) return;
+  if (rand_cal_loop) begin
+    rand_cal_wait_settled(3000, settled);
+    if (!settled) return;
+  end
   rand_write(RegCalCtrl, {model.cal_ctrl[31:2], !model.cal_ctrl[1], 1'b1}, 4'hF, "cal");
   rand_note(model.cal_ctrl[1] ? "cal freezes" : "cal unfreezes");
 endtask
 
+// Wait until no pass result or engine swap is outstanding, 1 when it came in time. In the
+// closed loop a disable, a freeze toggle or a commit is kept out of an update, because the model
+// takes the pass as ended at the ramp end and does not follow an update that is cut short.
+function automatic bit rand_cal_idle();
+  if (model.fork_open || !model.sel_settled(rand_cal_profile)) return 1'b0;
+  if (model.now_clk <= model.cal_window_end) return 1'b0;
+  foreach (model.cal_events[n])
+    if (model.cal_events[n].kind == CalEvRampEnd && model.cal_events[n].ramp_end_clk <= model.now_clk)
+      return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic rand_cal_wait_settled(longint unsigned max_clocks, output bit settled);
+  longint unsigned limit;
+  limit = clk_count + max_clocks;
+  while (!rand_cal_idle() && clk_count < limit) @(negedge clk);
+  settled = rand_cal_idle();
+endtask
+
 // Disable and let the engine's last result and swap settle, then compare the banks
-task automatic rand_cal_disable();
+task automatic rand_cal_disable(longint unsigned max_wait = 3000);
   logic [31:0] status;
+  bit settled;
+  if (rand_cal_loop) begin
+    rand_cal_wait_settled(max_wait, settled);
+    if (!settled) return;
+  end
   rand_write(RegCalCtrl, {model.cal_ctrl[31:1], 1'b0}, 4'hF, "cal");
   beat_enable = 1'b0;
   rand_cal_on = 1'b0;
@@ -621,6 +652,12 @@ task automatic rand_cal_disable();
            status[15:0]);
 endtask
 
+// Count the engine passes and updates of the model before it is reset
+function automatic void rand_note_engine();
+  rand_note("engine passes", int'(model.cal_passes_seen));
+  rand_note("engine updates", int'(model.cal_updates_seen));
+endfunction
+
 // Reset during a transfer, then an access in the first clock after release
 task automatic rand_reset();
   logic [31:0] value;
@@ -629,6 +666,7 @@ task automatic rand_reset();
   kind = rnd() % 4;
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
+  rand_note_engine();
   $display("random: reset in cycle %0d, %s", current_cycle,
            model.out_busy(current_cycle) ? "frame busy" : "no frame");
   if (model.out_busy(current_cycle)) rand_note("resets in frame");
@@ -730,14 +768,16 @@ task automatic rand_test_regress();
 
   // Wind down and compare the end state
   $display("random: wind down");
-  if (rand_cal_on) rand_cal_disable();
   wait_clk(12);
   rand_arm(1'b0);
   wait_frames_done(200_000);
+  if (rand_cal_on) rand_cal_disable(200_000);
+  if (rand_cal_on) tb_error("the engine did not settle for the disable of the wind down");
   wait_pfd(20);
   check_flags("random regress end");
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
+  rand_note_engine();
   rand_report(target);
 endtask
 
@@ -788,6 +828,8 @@ task automatic rand_report(int unsigned target);
       continue;
     if (rand_seen(required[i]) == 0) tb_error($sformatf("the run exercised no %s", required[i]));
   end
+  if (rand_cal_loop && rand_seen("engine updates") == 0)
+    tb_error("the closed loop ran no engine update");
   if (rand_seen("resets") != RandEpochs - 1)
     tb_error($sformatf("%0d resets, expected %0d", rand_seen("resets"), RandEpochs - 1));
 endtask
