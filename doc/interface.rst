@@ -206,8 +206,12 @@ latency is the same for every frame and on every chip that shares the strobe.
 from the write that sets ``arm``. ``CTRL.arm`` clears when the last of them
 ends in the output timeline. A count of zero runs frames until ``arm`` is
 cleared by software. Clearing ``arm`` lets a running frame finish and then
-stops. Writing 1 to ``arm`` while it is set changes nothing. If a commit
-lowers the count below the frames already run, the running frame is the last.
+stops. Writing 1 to ``arm`` while it is set changes nothing.
+
+A commit can lower the count to the number of frames started since ``arm``
+was set, the running frame included, or below it. The frame that is busy when
+the commit is applied is then the last, and ``arm`` clears at its end in the
+output timeline. When no frame is busy, the next frame is the last.
 
 At most one sync event is taken per PFD cycle. A second rising edge of
 ``sync_i`` in the same cycle is part of the same event (it cannot come from
@@ -217,6 +221,15 @@ A sync event while a frame is busy is ignored and sets the sync-during-frame
 flag, also when ``arm`` was cleared during that frame. A frame is busy from the
 event that started it to the end of its last return in the output timeline. A
 sync event while not armed and not busy is ignored without a flag.
+
+An event is judged by ``arm`` as it stands after every write that completes
+at or before the edge that sees the event. For ``sync_i`` that is the first
+edge that samples it high. For a trigger it is the edge at which the trigger
+write completes, so a write that sets ``arm`` and ``trigger`` together starts
+a frame. An arm or disarm write that completes after that edge does not change
+the outcome. An event that found ``arm`` clear starts nothing, and an event
+that found it set starts its frame 12 cycles later even if ``arm`` is cleared
+in between. Such a frame does not count toward ``FRAME_COUNT`` of a later arm.
 
 Frequency control word
 ----------------------
@@ -290,19 +303,30 @@ Tables and banks
 Each profile has two banks. ``PD_STATUS.sel[p]`` names the active bank, which
 predistortion reads. Software and the calibration engine write only the other,
 shadow, bank. A swap request (a write of 1 to ``PD_SWAP`` bit p, or the
-calibration engine) sets ``pend[p]``. A pending swap is applied, toggling
-``sel[p]`` and clearing ``pend[p]``:
+calibration engine) sets ``pend[p]``. A bus request belongs to the cycle that
+contains the edge at which its write completes. A pending swap is applied,
+toggling ``sel[p]`` and clearing ``pend[p]``:
 
-* inside a lead frame, at the first cycle of the next chirp (its first idle
-  cycle); a request made in that same cycle waits for the following chirp,
-* outside a lead frame, at most 4 clocks after the bus write or the engine's
-  request completes, so a ``PD_STATUS`` read that starts after that shows it.
+* inside a lead frame, at the first cycle L of the next chirp (its first idle
+  cycle). The swap applies with the requests of the cycles before L. A request
+  of cycle L or later waits for the following chirp,
+* after the last chirp of a lead frame, in the first cycle after the frame,
+  together with the requests of that cycle. Every request from the last chirp
+  start on thus becomes one swap,
+* otherwise outside a lead frame, at most 4 clocks after the bus write or the
+  engine's request completes, so a ``PD_STATUS`` read that starts after that
+  shows it.
+
+A request for p merges with a pending swap of p, and sets the bank-swap
+collision flag, when both are applied at the same point. A request of cycle L
+does not merge with a swap that is applied at L. That swap is applied first,
+and ``pend[p]`` stays set after L for the request, which is served at the
+next chirp.
 
 While ``pend[p]`` is set, a bus write to p's shadow bank ends with PSLVERR. A
-second request for p while ``pend[p]`` is set merges with the first and sets
-the bank-swap collision flag. A bus write to a bank that is active ends with
-PSLVERR. While calibration is enabled for profile p (``CAL_CTRL.en`` = 1 and
-``CAL_CTRL.profile`` = p), bus writes to either bank of p and bus swap requests
+bus write to a bank that is active ends with PSLVERR. While calibration is
+enabled for profile p (``CAL_CTRL.en`` = 1 and ``CAL_CTRL.profile`` = p), bus
+writes to either bank of p and bus swap requests
 for p end with PSLVERR and change nothing. Reads of either bank are always
 allowed.
 
