@@ -283,8 +283,8 @@ The specification gives no upper bound for a commit that waits for the end of
 a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
 like an idle commit, which is the bench's reading. The test polls CTRL every
 4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
-commit that lowers ``FRAME_COUNT`` below the frames already run is stimulated
-only by ``commit_count_lower`` (see `Random regression`_). A write that sets
+commit that lowers ``FRAME_COUNT`` to or below the frames already run is
+stimulated by ``commit_count_lower`` and by the random regression. A write that sets
 ``arm`` in the clock in which the last counted frame clears it is not
 stimulated. ``arm_apply`` relies on the apply clock of the first
 commit being the same in every run after reset, which it measures but does not
@@ -337,7 +337,11 @@ engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
 set, and the model predicts each table it writes and each swap.
 ``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
 ``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
-(``cal_empty`` of the engine bench).
+(``cal_empty`` of the engine bench). In the closed loop a disable or a freeze
+toggle waits until no pass result or engine swap is outstanding, and it is
+skipped when the engine does not settle within 3,000 clocks. No commit is
+written or pending while calibration is on, and the run fails if the model
+saw no engine update.
 
 Some reads are masked by the model. The test checks them against what the
 specification allows:
@@ -350,9 +354,8 @@ specification allows:
      - Check
    * - PD_STATUS
      - equal to the model's ``sel`` and ``pend`` on every profile without an
-       outstanding engine swap, also during frames, when no chirp start or
-       frame end lies within 3 cycles before the read or, with a swap
-       pending, 6 cycles after it. After each episode the test waits until
+       outstanding engine swap, also during frames, and with a swap pending
+       when no chirp start or frame end lies within 6 cycles after the read. After each episode the test waits until
        the engine is quiet and compares every profile
    * - FRAME_CTR, CHIRP_CTR
      - equal to the model during frames, when no chirp starts in the output
@@ -433,14 +436,6 @@ outcome open, the stimulus stays away:
      - a table access takes up to 12 clocks, and the specification does not
        say at which of them the bank roles are sampled. A write to the shadow
        bank is refused on either side of the apply, so it is not restricted
-   * - No bank write, swap request or PD_STATUS read in the 3 cycles after a
-       chirp start or frame end
-     - known issue ``swap_near_start``
-   * - No CTRL write within 12 clocks after a sync
-     - known issue ``sync_arm_window``
-   * - Before a commit while armed, FRAME_COUNT is raised above the frames
-       already run
-     - known issue ``commit_count_lower``
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event
@@ -450,14 +445,28 @@ outcome open, the stimulus stays away:
        swap applied, and the model then guesses one of the two
    * - ``CAL_MIN_SAMPLES`` at least 1
      - known issue ``cal_empty`` of the engine bench
+   * - In the closed loop, no disable or freeze toggle while a pass result
+       or engine swap is outstanding, and no commit while calibration is on
+     - the model takes an updating pass as ended at its ramp end and posts
+       the swap then. The specification ends a pass that a disable or commit
+       cuts short without a result or swap, and gives no lower bound for the
+       clock of the request, so the model cannot tell which happened. A commit
+       also restarts an engine stopped by divergence in the design (known
+       issue ``cal_random`` seed 3 of the engine bench)
 
-Seeds 6 and 7 fail and are listed as known issues. With the closed loop the
-modulus differs from the model after engine updates (seed 6: first while
-profile 0 learns, with a commit pending during the frame). Whether the design
-or the engine model is at fault has not been found.
+The closed-loop seeds first failed on the modulus after engine updates. The
+model had binned a monitor sample after the ramp end event of its own clock, so
+a sample whose strobe was sampled at the PFD edge after the last ramp cycle
+was left out of the pass that ended there. The specification places that
+sample in the last ramp cycle, and the design bins it, so the model was
+changed. With the sample in the pass, seed 7 next met a commit after a
+divergence, which restarts the design's engine, and seed 6 a disable during an
+update, which the design obeys by writing part of the shadow bank and
+requesting no swap. Both are kept out by the closed-loop restriction above.
 
-The regression found three faults, each kept as a directed test of
-``rand.list`` that fails and is listed as a known issue:
+The regression found three faults, which are now fixed. Each is kept as a
+directed test of ``rand.list``, with its case as it was found, and the random
+traffic now covers the windows that it used to avoid:
 
 .. list-table::
    :header-rows: 1

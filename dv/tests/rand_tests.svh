@@ -28,7 +28,6 @@ bit rand_cal_loop = 1'b0;
 bit rand_cal_beat = 1'b0;
 int unsigned rand_cal_profile = 0;
 longint rand_cal_since = 0;
-longint rand_sync_clk = -1000;
 
 // Sticky flags the model had set at the last look, for reads during frames
 bit [NumFlags-1:0] rand_flag_snap = '0;
@@ -110,19 +109,11 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank write or swap request of profile p cannot meet the apply of a pending swap. The
-// design applies it two cycles after the chirp start (swap_near_start), so the three cycles
-// after every chirp start are avoided as well.
+// A bank write or swap request of profile p cannot meet the apply of a pending swap
 function automatic bit rand_bank_ok(int unsigned p);
-  if (rand_apply_behind() <= 3 || !model.sel_settled(p)) return 1'b0;
+  if (!model.sel_settled(p)) return 1'b0;
   if (!model.pd_pend[p]) return 1'b1;
   return rand_apply_ahead() > 8;
-endfunction
-
-// CTRL writes keep clear of the cycles between a sync and its frame's first lead cycle, where
-// the design takes arm late (sync_arm_window)
-function automatic bit rand_ctrl_ok();
-  return longint'(clk_count) - rand_sync_clk >= 12;
 endfunction
 
 // Profiles that calibration may own. In the closed loop the model tells the clock of an engine
@@ -299,15 +290,10 @@ endtask
 task automatic rand_commit();
   bit with_arm;
   bit busy;
-  if (!rand_commit_settled() || model.frame_pending || !rand_ctrl_ok()) return;
+  if (!rand_commit_settled() || model.frame_pending) return;
   if (rand_cal_loop && rand_cal_on) return;
   with_arm = !model.arm && (rnd() % 3 == 0);
   busy = model.lead_busy();
-
-  // Keep the count above the frames run, the design misses a lower one (commit_count_lower)
-  if (model.arm && !model.commit_pending && model.shadow_count[15:0] != 0 &&
-      model.shadow_count[15:0] <= model.frames_this_arm + 1)
-    rand_write(RegFrameCount, 32'(model.frames_this_arm + rnd_range(2, 4)), 4'hF, "shadow");
   if (model.arm && model.commit_pending) return;
   rand_write(RegCtrl, {29'd0, 1'b1, model.sync_src, with_arm | model.arm}, 4'hF, "ctrl");
   rand_note(busy ? "commits in frame" : "commits idle");
@@ -324,7 +310,6 @@ task automatic rand_sync();
   busy = model.out_busy(current_cycle);
   armed = model.arm;
   sync_edge(edge_in_cycle);
-  rand_sync_clk = clk_count;
   rand_note($sformatf("syncs on edge %0d", edge_in_cycle));
   if (busy) rand_note("syncs in frame");
   else if (!armed) rand_note("syncs disarmed");
@@ -332,16 +317,14 @@ endtask
 
 // Trigger write with the trigger source selected in the same write, then the pin again
 task automatic rand_trigger();
-  if (!rand_sync_ok() || !rand_ctrl_ok()) return;
+  if (!rand_sync_ok()) return;
   rand_write(RegCtrl, {28'd0, 1'b1, 1'b0, 1'b1, model.arm}, 4'hF, "ctrl");
-  rand_sync_clk = clk_count;
   rand_note("triggers");
   wait_clk(rnd_range(0, 6));
   rand_write(RegCtrl, {30'd0, 1'b0, model.arm}, 4'hF, "ctrl");
 endtask
 
 task automatic rand_arm(bit set);
-  if (!rand_ctrl_ok()) return;
   if (set && (!model.config_valid || !rand_commit_settled())) return;
   rand_write(RegCtrl, {30'd0, model.sync_src, set}, 4'hF, "ctrl");
   rand_note(set ? "arm writes" : "disarm writes");
@@ -372,7 +355,7 @@ task automatic rand_swap();
   mask = 8'(1) << (rnd() % NumProfiles);
   if (rnd() % 4 == 0) mask |= 8'(1) << (rnd() % NumProfiles);
 
-  // Keep a request clear of the apply of a pending swap, which loses it (swap_near_start)
+  // Keep a request clear of the apply of a pending swap
   for (int p = 0; p < NumProfiles; p++) if (mask[p] && !rand_bank_ok(p)) return;
   apb_write_err(RegPdSwap, 32'(mask), 4'hF, err);
   if (apb_aborted) return;
@@ -393,7 +376,6 @@ task automatic rand_bank();
 
     // Aim at the shadow bank before the apply of a pending swap, which refuses the write on
     // either side of it, where the active bank's outcome depends on the clock of the apply
-    if (rand_apply_behind() <= 3) break;
     if (bank == model.pd_sel[p] && !rand_bank_ok(p)) bank = !model.pd_sel[p];
     if (rnd() % 3 == 0)
       rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
@@ -411,7 +393,6 @@ endtask
 task automatic rand_check_pd_status();
   logic [31:0] value;
   bit [NumProfiles-1:0] mask;
-  if (rand_apply_behind() <= 3) return;
   if (model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
   for (int p = 0; p < NumProfiles; p++) mask[p] = model.sel_settled(p);
   rand_read(RegPdStatus, value);
@@ -643,7 +624,7 @@ task automatic rand_cal_disable(longint unsigned max_wait = 3000);
   rand_note("cal disables");
   cal_wait_quiet(20_000);
   for (int tries = 0; tries < 2000; tries++) begin
-    if (rand_apply_ahead() > 8 && rand_apply_behind() > 3) break;
+    if (rand_apply_ahead() > 8) break;
     wait_pfd(1);
   end
   apb_read(RegPdStatus, status);
@@ -701,7 +682,6 @@ task automatic rand_reset();
   endcase
   rand_note("accesses after reset");
   rand_cal_on = 1'b0;
-  rand_sync_clk = -1000;
   rand_flag_snap = '0;
   rand_flag_snap_cycle = 0;
   check_flags("after reset");
