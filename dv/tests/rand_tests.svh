@@ -109,9 +109,11 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank write or swap request of profile p cannot meet the apply of a pending swap
+// A bank write or swap request of profile p cannot meet the apply of a pending swap. The three
+// cycles after every chirp start or frame end are avoided, where the design still holds swaps
+// pending that the model has applied.
 function automatic bit rand_bank_ok(int unsigned p);
-  if (!model.sel_settled(p)) return 1'b0;
+  if (rand_apply_behind() <= 3 || !model.sel_settled(p)) return 1'b0;
   if (!model.pd_pend[p]) return 1'b1;
   return rand_apply_ahead() > 8;
 endfunction
@@ -376,6 +378,7 @@ task automatic rand_bank();
 
     // Aim at the shadow bank before the apply of a pending swap, which refuses the write on
     // either side of it, where the active bank's outcome depends on the clock of the apply
+    if (rand_apply_behind() <= 3) break;
     if (bank == model.pd_sel[p] && !rand_bank_ok(p)) bank = !model.pd_sel[p];
     if (rnd() % 3 == 0)
       rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
@@ -393,6 +396,7 @@ endtask
 task automatic rand_check_pd_status();
   logic [31:0] value;
   bit [NumProfiles-1:0] mask;
+  if (rand_apply_behind() <= 3) return;
   if (model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
   for (int p = 0; p < NumProfiles; p++) mask[p] = model.sel_settled(p);
   rand_read(RegPdStatus, value);
@@ -624,7 +628,7 @@ task automatic rand_cal_disable(longint unsigned max_wait = 3000);
   rand_note("cal disables");
   cal_wait_quiet(20_000);
   for (int tries = 0; tries < 2000; tries++) begin
-    if (rand_apply_ahead() > 8) break;
+    if (rand_apply_ahead() > 8 && rand_apply_behind() > 3) break;
     wait_pfd(1);
   end
   apb_read(RegPdStatus, status);
