@@ -283,8 +283,8 @@ The specification gives no upper bound for a commit that waits for the end of
 a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
 like an idle commit, which is the bench's reading. The test polls CTRL every
 4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
-commit that lowers ``FRAME_COUNT`` below the frames already run is stimulated
-only by ``commit_count_lower`` (see `Random regression`_). A write that sets
+commit that lowers ``FRAME_COUNT`` to or below the frames already run is
+stimulated by ``commit_count_lower`` and by the random regression. A write that sets
 ``arm`` in the clock in which the last counted frame clears it is not
 stimulated. ``arm_apply`` relies on the apply clock of the first
 commit being the same in every run after reset, which it measures but does not
@@ -337,7 +337,11 @@ engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
 set, and the model predicts each table it writes and each swap.
 ``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
 ``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
-(``cal_empty`` of the engine bench).
+(``cal_empty`` of the engine bench). In the closed loop a disable or a freeze
+toggle waits until no pass result or engine swap is outstanding, and it is
+skipped when the engine does not settle within 3,000 clocks. No commit is
+written or pending while calibration is on, and the run fails if the model
+saw no engine update.
 
 Some reads are masked by the model. The test checks them against what the
 specification allows:
@@ -379,36 +383,54 @@ calibrated profile, and each of the four checks in the table.
      - Frames
      - Chirps
      - Clocks
+     - Engine updates
      - Run time
    * - 1
      - 128
-     - 12,424
+     - 12,721
      - 9.1 million
-     - 43 s
+     - 0
+     - 47 s
    * - 2
      - 128
-     - 11,164
-     - 7.9 million
-     - 40 s
+     - 13,010
+     - 9.2 million
+     - 0
+     - 50 s
    * - 3
      - 128
-     - 13,805
-     - 9.8 million
-     - 48 s
+     - 16,143
+     - 11.3 million
+     - 0
+     - 59 s
    * - 4
      - 128
-     - 16,404
-     - 11.7 million
-     - 50 s
+     - 13,333
+     - 9.5 million
+     - 0
+     - 47 s
    * - 5
      - 128
-     - 14,860
-     - 10.5 million
-     - 42 s
+     - 11,165
+     - 8.0 million
+     - 0
+     - 39 s
+   * - 6
+     - 128
+     - 6,815
+     - 5.4 million
+     - 23
+     - 37 s
+   * - 7
+     - 128
+     - 7,713
+     - 6.0 million
+     - 29
+     - 36 s
 
-The figures come from the runner of ``make test`` on ``rand.list``, with two
-simulations at a time. The whole list, with the closed-loop seeds and the three directed
-tests, took 304 s of simulation.
+The figures come from the runner on ``rand.list``, with two simulations at a
+time. The whole list, with the three directed tests, took 325 s of simulation
+and about 3.5 minutes of wall time.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -435,12 +457,9 @@ outcome open, the stimulus stays away:
        bank is refused on either side of the apply, so it is not restricted
    * - No bank write, swap request or PD_STATUS read in the 3 cycles after a
        chirp start or frame end
-     - known issue ``swap_near_start``
-   * - No CTRL write within 12 clocks after a sync
-     - known issue ``sync_arm_window``
-   * - Before a commit while armed, FRAME_COUNT is raised above the frames
-       already run
-     - known issue ``commit_count_lower``
+     - with this window open, seeds 1, 2, 4 and 5 read PD_STATUS with swaps
+       still pending in the design that the model had applied. The case has
+       not been narrowed yet
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event
@@ -450,14 +469,30 @@ outcome open, the stimulus stays away:
        swap applied, and the model then guesses one of the two
    * - ``CAL_MIN_SAMPLES`` at least 1
      - known issue ``cal_empty`` of the engine bench
+   * - In the closed loop, no disable or freeze toggle while a pass result
+       or engine swap is outstanding, and no commit while calibration is on
+     - the model takes an updating pass as ended at its ramp end and posts
+       the swap then. The specification ends a pass that a disable or commit
+       cuts short without a result or swap, and gives no lower bound for the
+       clock of the request, so the model cannot tell which happened. A commit
+       also restarts an engine stopped by divergence in the design (known
+       issue ``cal_random`` seed 3 of the engine bench)
 
-Seeds 6 and 7 fail and are listed as known issues. With the closed loop the
-modulus differs from the model after engine updates (seed 6: first while
-profile 0 learns, with a commit pending during the frame). Whether the design
-or the engine model is at fault has not been found.
+The closed-loop seeds first failed on the modulus after engine updates. The
+model had binned a monitor sample after the ramp end event of its own clock, so
+a sample whose strobe was sampled at the PFD edge after the last ramp cycle
+was left out of the pass that ended there. The specification places that
+sample in the last ramp cycle, and the design bins it, so the model was
+changed. With the sample in the pass, seed 7 next met a commit after a
+divergence, which restarts the design's engine, and seed 6 a disable during an
+update, which the design obeys by writing part of the shadow bank and
+requesting no swap. Both are kept out by the closed-loop restriction above.
 
-The regression found three faults, each kept as a directed test of
-``rand.list`` that fails and is listed as a known issue:
+The regression found three faults, which are now fixed. Each is kept as a
+directed test of ``rand.list``, with its case as it was found. The random
+traffic now covers the windows of ``sync_arm_window`` and
+``commit_count_lower``, while the window of ``swap_near_start`` stays
+restricted (see the table above):
 
 .. list-table::
    :header-rows: 1
