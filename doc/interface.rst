@@ -580,11 +580,11 @@ ramp ends to the first clock that shows it:
    * - Result
      - Report at most
    * - discarded
-     - 54 clocks
+     - 55 clocks
    * - frozen or diverged
-     - 129 clocks
+     - 130 clocks
    * - updated, with its swap request
-     - 1,029 clocks, plus one clock for every bus access to a bank RAM during
+     - 1,030 clocks, plus one clock for every bus access to a bank RAM during
        the update
 
 An update, from the decision to the swap request, takes at most 900 clocks

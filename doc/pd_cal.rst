@@ -245,7 +245,7 @@ when it starts and counts again from the clock in which its swap applies, as
 do a bus swap, an enable, a profile change and a commit. The chirps counted
 early reach the sums and the nodes only from their ramp, after an idle of at
 least 64 PFD cycles (192 clocks), and a frozen or diverged pass reports within
-129 clocks of its ramp end, so the sums and the nodes are free again by then.
+130 clocks of its ramp end, so the sums and the nodes are free again by then.
 While the engine evaluates a pass, the samples it accepts are marked as not
 counted, so the drain does not wait for them. After the ramp of the K-th chirp
 has ended and the delayed end event has drained the pipeline, the engine runs

@@ -9,7 +9,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_cal_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_cal_div.sv rtl/imf_cal_sqrt.sv rtl/imf_cal_acc.sv rtl/imf_cal_upd.sv rtl/imf_cal.sv formal/imf_cal_props.sv formal/imf_cal_bind.sv formal/imf_cal_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl --top imf_cal_fv rtl/imf_pkg.sv rtl/imf_ram_sp.sv rtl/imf_cal_div.sv rtl/imf_cal_sqrt.sv rtl/imf_cal_err.sv rtl/imf_cal_acc.sv rtl/imf_cal_upd.sv rtl/imf_cal.sv formal/imf_cal_props.sv formal/imf_cal_bind.sv formal/imf_cal_fv.sv
 prep -top imf_cal_fv
 
 [files]
@@ -18,6 +18,7 @@ rtl/imf_assert.svh ../rtl/imf_assert.svh
 rtl/imf_ram_sp.sv ../rtl/imf_ram_sp.sv
 rtl/imf_cal_div.sv ../rtl/imf_cal_div.sv
 rtl/imf_cal_sqrt.sv ../rtl/imf_cal_sqrt.sv
+rtl/imf_cal_err.sv ../rtl/imf_cal_err.sv
 rtl/imf_cal_acc.sv ../rtl/imf_cal_acc.sv
 rtl/imf_cal_upd.sv ../rtl/imf_cal_upd.sv
 rtl/imf_cal.sv ../rtl/imf_cal.sv
