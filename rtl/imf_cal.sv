@@ -291,7 +291,8 @@ module imf_cal
       events_q <= {events_q[EventDelay-2:0], event_in};
       if (event_in.counted) begin
         count_q <= count_q + CalChirpW'(1);
-        if (count_q + CalChirpW'(1) == chirps) begin
+        // Compare with the K in effect, which a CAL_CTRL write can lower below the count
+        if (count_q >= chirps - CalChirpW'(1)) begin
           armed_q <= 1'b0;
           last_q  <= 1'b1;
         end
