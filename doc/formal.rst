@@ -67,28 +67,30 @@ predistortion read from the unit's own read request.
      - ``sel[p]`` toggles only when ``pend[p]`` was set
    * - ``ApplyClearsPending_A``
      - a toggle clears ``pend[p]``, unless a request for p was taken in that
-       clock or in the 5 clocks before it, which can still be undecided
+       clock or in the 2 clocks before it, which can still be undecided
    * - ``PendingNotLost_A``
      - ``pend[p]`` clears only with a toggle
    * - ``PendingOnRequest_A``
      - ``pend[p]`` rises only with a bus or calibration request for p
    * - ``SwapAtChirpStart_A``
-     - inside a lead frame a swap applies only in slot 0 of a record with
-       ``chirp_start``
+     - inside a lead frame ``sel`` toggles only at the edge that ends slot 0
+       of a lead record with ``chirp_start``
    * - ``OneSwapPerChirp_A``
-     - at most one swap per profile between two chirp starts of a frame
+     - at most one swap per profile between two lead chirp starts of a frame
    * - ``SwapOutsideFrameInBound_A``
-     - a swap request applies within 6 clocks of the clock that takes a bus
-       request (4 after the bus write completes) and within 4 of a
-       calibration request, while ``in_frame`` stays low
+     - ``sel`` toggles within 3 clocks of the clock that takes a bus request
+       (1 after the bus write completes) and 1 clock after a calibration
+       request, while the lead record stays outside a frame
    * - ``BusAckWithReq_A``
      - an answer comes only with a request
    * - ``BusAckInBound_A``
      - every bus access is answered within 5 clocks
 
-Assumed: the strobe is high one clock in three; the record changes only at
-PFD edges; a record with ``chirp_start`` is in a frame and has k at most -64,
-as every idle phase has at least 64 cycles; a bus request stays unchanged
+Assumed: the strobe is high one clock in three; the ramp's record and the
+lead record change only at PFD edges; a lead record with ``chirp_start`` is in
+a frame; no predistortion read is made in slot 0 of a lead cycle that starts a
+chirp or lies outside a frame, because the ramp's record then is the last
+return cycle of a chirp or outside a frame; a bus request stays unchanged
 until its answer and drops in the clock after it. Profiles, advance,
 calibration requests and all data are free. No property reads RAM contents,
 so the RAM arrays drop out of the model and no data path is checked.
@@ -96,8 +98,8 @@ so the RAM arrays drop out of the model and no data path is checked.
 Not proved: that the read data of a table reaches the FCW, the window limits,
 the deferral of a swap requested in a chirp-start cycle, the collision flag
 and the ``swap_done`` and ``bus_touch`` pulses. ``OneSwapPerChirp_A`` follows
-from ``SwapAtChirpStart_A``, because a record holds ``chirp_start`` for one
-slot 0 only; it stays as a check of its own. The deadline holds only while no
+from ``SwapAtChirpStart_A``, because a lead record holds ``chirp_start`` for
+one slot 0 only; it stays as a check of its own. The deadline holds only while no
 lead frame runs; inside a frame no bound is proved.
 
 Modulator

@@ -643,6 +643,11 @@ Concurrent requests
      - predistortion goes first, then the bus, then calibration
    * - swap request in the chirp-start cycle
      - waits for the next chirp start
+   * - bus access and a swap applied at the start of lead cycle L
+     - ``sel[p]`` toggles and ``pend[p]`` clears at the second clock edge of
+       lead cycle L. A ``PD_STATUS`` read that completes at PFD edge L + 1 or
+       later, and a bank write that completes at the edge after it or later,
+       see the new roles, and earlier ones see the old roles.
    * - two swap requests for one profile
      - merged, collision flag set
    * - sync event and commit apply in one clock

@@ -72,39 +72,47 @@ Swaps
 
 A swap request from the bus (``PD_SWAP``) or from calibration sets
 ``pend[p]`` at once. ``pend[p]`` is the OR of the decided swap and of the bus
-requests that are still aged toward their decision. Pending swaps apply in
-slot 0 of a record with ``chirp_start`` inside a lead frame, and while
-``in_frame`` is low. A chirp-start apply takes only the decided swap, so a
-request that is still undecided there stays pending for the next chirp and
-raises no collision. Two requests merge, and pulse the collision flag, when
-they meet in the decided swap: a bus request decided inside a frame while a
-decided swap waits, a calibration request that meets one, or a decided swap
-and a new decision that apply in one clock outside a frame.
+requests that are still aged toward their decision. Swaps follow the
+sequencer's record of the lead cycle (``lead_in_frame_i`` and
+``lead_chirp_start_i``), which is one PFD cycle ahead of the ramp's record
+that the window reads. Pending swaps apply in slot 0 of a lead record with
+``chirp_start``, so ``sel`` toggles at the second clock edge of the chirp's
+first lead cycle, and in every clock while the lead record is outside a frame.
+A chirp-start apply takes only the decided swap, so a request that is still
+undecided there stays pending for the next chirp and raises no collision. Two
+requests merge, and pulse the collision flag, when they meet in the decided
+swap: a bus request decided inside a frame while a decided swap waits, a
+calibration request that meets one, or a decided swap and a new decision that
+apply in one clock outside a frame.
+
+The ramp's record in the PFD cycle of a lead chirp start is the last return
+cycle of the chirp before, or outside a frame, so no window read of that cycle
+straddles the toggle. The reads of the new chirp start at k = -``advance`` and
+use the bank that is active then.
 
 A bus swap belongs to the PFD cycle that holds the clock edge at which its
 APB write completes. That edge comes two clocks after the unit takes the
-request, which is always in the PFD cycle after the one that takes it, and
-the record of that cycle reaches the unit one PFD cycle later still. So the
-unit decides each bus request in the second slot 0 after the clock that took
-it, against the record on its inputs there.
+request, which is always in the PFD cycle after the one that takes it. So the
+unit decides each bus request in the first slot 0 after the strobe that
+follows the clock that took it, against the lead record there.
 
 * If that record starts a chirp, the request waits for the next chirp start.
-* Outside a lead frame it applies there, 2 to 4 clocks after the write
-  completes.
+* Outside a lead frame it applies there, from one clock before to one clock
+  after the write completes.
 * Otherwise it applies at the next chirp start.
 
-A calibration request belongs to the cycle of the record on the inputs when
-it is taken, so it applies at the next slot 0 with ``chirp_start``.
-``imf_cal`` registers its request one clock after the decision and drops it
-if a ``CAL_CTRL`` write or a commit in that clock disables the engine or
-changes the profile, so a request always names the profile it was decided
+A calibration request belongs to the lead cycle whose record is on the inputs
+when it is taken, so it applies at the next slot 0 with ``chirp_start`` after
+that cycle. ``imf_cal`` registers its request one clock after the decision and
+drops it if a ``CAL_CTRL`` write or a commit in that clock disables the engine
+or changes the profile, so a request always names the profile it was decided
 on, while the engine owns it.
 
 A swap still pending when the lead frame ends, such as the engine's request
-after the last chirp's ramp, applies in the first clock whose record has
-``in_frame`` low. It is a second swap after the one applied at that chirp's
-start, not a second swap at one boundary, so the one-swap-per-chirp check
-counts only swaps inside the frame.
+after the last chirp's ramp, applies in slot 0 of the first lead cycle after
+the frame, together with the bus requests of that cycle. It is a second swap
+after the one applied at that chirp's start, not a second swap at one
+boundary, so the one-swap-per-chirp check counts only swaps inside the frame.
 
 The bus is refused, with nothing changed, for a write to an active bank, a
 write while ``pend[p]`` is set, a write to either bank of the profile owned by

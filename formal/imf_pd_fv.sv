@@ -6,6 +6,8 @@ module imf_pd_fv
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           pfd_stb_i,
+    input logic                           lead_in_frame_i,
+    input logic                           lead_chirp_start_i,
     input imf_rec_t                       rec_i,
     input imf_fcw_t                       fcw_i,
     input imf_profile_t [NumProfiles-1:0] prof_i,
@@ -26,20 +28,22 @@ module imf_pd_fv
 
   // The properties come in through the bind of imf_pd
   imf_pd u_pd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pfd_stb_i   (pfd_stb_i),
-      .rec_i       (rec_i),
-      .fcw_i       (fcw_i),
-      .prof_i      (prof_i),
-      .advance_i   (advance_i),
-      .bus_req_i   (bus_req_i),
-      .bus_rsp_o   (),
-      .cal_i       (cal_i),
-      .cal_o       (),
-      .fcw_o       (),
-      .flag_range_o(),
-      .flag_coll_o ()
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pfd_stb_i         (pfd_stb_i),
+      .lead_in_frame_i   (lead_in_frame_i),
+      .lead_chirp_start_i(lead_chirp_start_i),
+      .rec_i             (rec_i),
+      .fcw_i             (fcw_i),
+      .prof_i            (prof_i),
+      .advance_i         (advance_i),
+      .bus_req_i         (bus_req_i),
+      .bus_rsp_o         (),
+      .cal_i             (cal_i),
+      .cal_o             (),
+      .fcw_o             (),
+      .flag_range_o      (),
+      .flag_coll_o       ()
   );
 
 endmodule

@@ -8,6 +8,8 @@ module imf_pd_props
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input logic                                       pfd_stb_i,
+    input logic                                       lead_in_frame_i,
+    input logic                                       lead_chirp_start_i,
     input imf_rec_t                                   rec_i,
     input imf_pd_req_t                                bus_req_i,
     input imf_pd_rsp_t                                bus_rsp_o,
@@ -20,20 +22,18 @@ module imf_pd_props
     input logic        [NumBanks-1:0][PdRamAddrW-1:0] ram_addr
 );
 
-  // Swap deadlines in clocks after the clock that takes the request
-  // A bus swap completes on the bus two clocks after it is taken, and the
-  // specification allows 4 clocks from there; a calibration request completes
-  // in the clock that raises it.
-  localparam int unsigned BusSwapBound = 6;
-  localparam int unsigned CalSwapBound = 4;
+  // Swap deadlines outside a frame, in clocks after the clock that takes the request
+  // A bus swap is decided in the slot 0 after the strobe that follows it and
+  // toggles sel at most 3 clocks after it is taken, one after its write
+  // completes. A calibration request toggles sel in the next clock.
+  localparam int unsigned BusSwapBound = 3;
+  localparam int unsigned CalSwapBound = 1;
   // A bus access waits at most two slots for a free RAM clock
   localparam int unsigned BusAckBound = 4;
   localparam int unsigned TimerW = 3;
-  // A bus request taken up to two PFD cycles before an apply is still
-  // undecided then, so it stays pending through that apply
-  localparam int unsigned UndecidedClocks = 6;
-  // A chirp starts at k = -idle_len, before any window
-  localparam logic signed [KW-1:0] StartKMax = -$signed(KW'(MinIdle));
+  // A bus request taken in the PFD cycle before an apply is still undecided
+  // then, so it stays pending through that apply
+  localparam int unsigned UndecidedClocks = 3;
 
   typedef logic [NumProfiles-1:0] mask_t;
 
@@ -44,6 +44,8 @@ module imf_pd_props
   logic                                      slot0;
   logic                                      slot0_q;
   imf_rec_t                                  rec_q;
+  logic                                      lead_in_frame_q;
+  logic                                      lead_chirp_start_q;
   imf_pd_req_t                               bus_req_q;
   logic                                      ack_q;
   mask_t                                     sel_q;
@@ -69,29 +71,33 @@ module imf_pd_props
   // Previous clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q      <= 1'b0;
-      run2_q     <= 1'b0;
-      stb1_q     <= 1'b0;
-      stb2_q     <= 1'b0;
-      slot0_q    <= 1'b0;
-      rec_q      <= '0;
-      bus_req_q  <= '0;
-      ack_q      <= 1'b0;
-      sel_q      <= '0;
-      pend_q     <= '0;
-      cal_swap_q <= '0;
+      run_q              <= 1'b0;
+      run2_q             <= 1'b0;
+      stb1_q             <= 1'b0;
+      stb2_q             <= 1'b0;
+      slot0_q            <= 1'b0;
+      rec_q              <= '0;
+      lead_in_frame_q    <= 1'b0;
+      lead_chirp_start_q <= 1'b0;
+      bus_req_q          <= '0;
+      ack_q              <= 1'b0;
+      sel_q              <= '0;
+      pend_q             <= '0;
+      cal_swap_q         <= '0;
     end else begin
-      run_q      <= 1'b1;
-      run2_q     <= run_q;
-      stb1_q     <= pfd_stb_i;
-      stb2_q     <= stb1_q;
-      slot0_q    <= slot0;
-      rec_q      <= rec_i;
-      bus_req_q  <= bus_req_i;
-      ack_q      <= bus_rsp_o.ack;
-      sel_q      <= cal_o.sel;
-      pend_q     <= cal_o.pend;
-      cal_swap_q <= cal_swap;
+      run_q              <= 1'b1;
+      run2_q             <= run_q;
+      stb1_q             <= pfd_stb_i;
+      stb2_q             <= stb1_q;
+      slot0_q            <= slot0;
+      rec_q              <= rec_i;
+      lead_in_frame_q    <= lead_in_frame_i;
+      lead_chirp_start_q <= lead_chirp_start_i;
+      bus_req_q          <= bus_req_i;
+      ack_q              <= bus_rsp_o.ack;
+      sel_q              <= cal_o.sel;
+      pend_q             <= cal_o.pend;
+      cal_swap_q         <= cal_swap;
     end
   end
 
@@ -113,9 +119,9 @@ module imf_pd_props
   // Count swaps since the last chirp start inside a lead frame
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
-      if (!rec_q.in_frame) begin
+      if (!lead_in_frame_q) begin
         chirp_swaps_d[p] = '0;
-      end else if (slot0_q && rec_q.chirp_start) begin
+      end else if (slot0_q && lead_chirp_start_q) begin
         chirp_swaps_d[p] = {1'b0, toggled[p]};
       end else if (toggled[p] && chirp_swaps_q[p] != '1) begin
         chirp_swaps_d[p] = chirp_swaps_q[p] + 2'd1;
@@ -130,8 +136,8 @@ module imf_pd_props
   // request that merges with a pending one keeps the earlier deadline.
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
-      late[p]    = armed_q[p] && !toggled[p] && !rec_q.in_frame && left_q[p] == '0;
-      armed_d[p] = armed_q[p] && !toggled[p] && !rec_q.in_frame;
+      late[p]    = armed_q[p] && !toggled[p] && !lead_in_frame_q && left_q[p] == '0;
+      armed_d[p] = armed_q[p] && !toggled[p] && !lead_in_frame_q;
       left_d[p]  = left_q[p] - TimerW'(1);
       if (cal_swap_q[p] && (!armed_d[p] || left_d[p] > TimerW'(CalSwapBound - 1))) begin
         left_d[p] = TimerW'(CalSwapBound - 1);
@@ -170,12 +176,21 @@ module imf_pd_props
   StbEveryThird_M :
   assume property (@(posedge clk_i) !rst_ni || !run2_q || pfd_stb_i || stb1_q || stb2_q);
 
-  // Records change at PFD edges, a chirp starts inside a frame and before the window
+  // Records change at PFD edges and a chirp starts inside a frame
   RecordHeld_M :
   assume property (@(posedge clk_i) !rst_ni || !run_q || slot0 || rec_i == rec_q);
-  ChirpStartInFrame_M :
+  LeadHeld_M :
   assume property (@(posedge clk_i)
-      !rst_ni || !rec_i.chirp_start || (rec_i.in_frame && rec_i.k <= StartKMax));
+      !rst_ni || !run_q || slot0 ||
+      (lead_in_frame_i == lead_in_frame_q && lead_chirp_start_i == lead_chirp_start_q));
+  ChirpStartInFrame_M :
+  assume property (@(posedge clk_i) !rst_ni || !lead_chirp_start_i || lead_in_frame_i);
+
+  // The ramp's record trails the lead by one PFD cycle, so it is outside the
+  // window while the lead starts a chirp or is outside a frame
+  WindowClosedAtApply_M :
+  assume property (@(posedge clk_i)
+      !rst_ni || !slot0 || (lead_in_frame_i && !lead_chirp_start_i) || !(|pd_use));
 
   // Bus request held until acknowledged, then dropped
   BusReqHeld_M :
@@ -222,7 +237,7 @@ module imf_pd_props
     assert property (@(posedge clk_i) !rst_ni || !run_q || pend_q[p] || !cal_o.pend[p] || taken[p]);
     SwapAtChirpStart_A :
     assert property (@(posedge clk_i)
-        !rst_ni || !run_q || !toggled[p] || !rec_q.in_frame || (slot0_q && rec_q.chirp_start));
+        !rst_ni || !run_q || !toggled[p] || !lead_in_frame_q || (slot0_q && lead_chirp_start_q));
     OneSwapPerChirp_A :
     assert property (@(posedge clk_i) !rst_ni || chirp_swaps_d[p] <= 2'd1);
     SwapOutsideFrameInBound_A :

@@ -6,6 +6,8 @@ module imf_pd
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           pfd_stb_i,
+    input  logic                           lead_in_frame_i,
+    input  logic                           lead_chirp_start_i,
     input  imf_rec_t                       rec_i,
     input  imf_fcw_t                       fcw_i,
     input  imf_profile_t [NumProfiles-1:0] prof_i,
@@ -76,8 +78,6 @@ module imf_pd
   logic        [NumProfiles-1:0]            fresh_d;
   logic        [NumProfiles-1:0]            recent_q;
   logic        [NumProfiles-1:0]            recent_d;
-  logic        [NumProfiles-1:0]            due_q;
-  logic        [NumProfiles-1:0]            due_d;
   logic        [NumProfiles-1:0]            decided;
   logic        [NumProfiles-1:0]            ready_q;
   logic        [NumProfiles-1:0]            ready_d;
@@ -198,7 +198,9 @@ module imf_pd
 
   // Keep the record fields the window does not need
   logic unused_rec;
-  assign unused_rec = ^{rec_i.frame_start, rec_i.frame_end, rec_i.phase, rec_i.adc, rec_i.chirp};
+  assign unused_rec = ^{
+    rec_i.frame_start, rec_i.frame_end, rec_i.chirp_start, rec_i.phase, rec_i.adc, rec_i.chirp
+  };
 
   // Decide the window for the record on the inputs
   // Compare k with the end of every profile's window and select the result,
@@ -490,12 +492,10 @@ module imf_pd
 
   // Collect swap requests and apply them at a chirp start or outside a frame
   //
-  // A bus swap completes two clocks after this unit takes it, in the PFD cycle after the one
-  // that takes it, and that cycle's record arrives one PFD cycle later still. So a bus request
-  // is decided in the second slot 0 after it is taken: against a chirp start there it waits for
-  // the next chirp, outside a frame it applies. A calibration request counts in the cycle of the
-  // record on the inputs. A chirp-start apply takes only the decided swap and leaves undecided
-  // requests pending, because those completed after the chirp-start edge.
+  // Swaps follow the sequencer's record of lead cycle L, one PFD cycle ahead of the ramp's, and
+  // apply in its slot 0, so sel toggles at the second clock edge of L. A bus swap taken in cycle
+  // L-1 completes in L, so it is decided in slot 0 of L: against a chirp start it waits for the
+  // next chirp, outside a frame it applies. A chirp-start apply takes only the decided swap.
   always_comb begin
     bus_swap = '0;
     if (bus_valid && (bus_req_i.op == PdOpSwap) && !swap_err) begin
@@ -505,10 +505,10 @@ module imf_pd
     if (cal_i.swap_req) begin
       cal_swap[cal_i.profile] = 1'b1;
     end
-    decided     = slot0_q ? due_q : '0;
-    chirp_apply = slot0_q && rec_i.in_frame && rec_i.chirp_start;
+    decided     = slot0_q ? recent_q : '0;
+    chirp_apply = slot0_q && lead_in_frame_i && lead_chirp_start_i;
     swap_apply  = '0;
-    if (!rec_i.in_frame) begin
+    if (!lead_in_frame_i) begin
       swap_apply = pend & (ready_q | decided);
     end else if (chirp_apply) begin
       swap_apply = pend & ready_q;
@@ -516,30 +516,28 @@ module imf_pd
     sel_d = sel_q ^ swap_apply;
   end
 
-  // Age bus requests by PFD cycle until their completion cycle's record is in
+  // Age bus requests by PFD cycle until the cycle they complete in
   logic [NumProfiles-1:0] held;
   logic [NumProfiles-1:0] to_ready;
 
   always_comb begin
     fresh_d  = fresh_q | bus_swap;
-    recent_d = recent_q;
-    due_d    = slot0_q ? '0 : due_q;
+    recent_d = slot0_q ? '0 : recent_q;
     if (slot2) begin
       fresh_d  = '0;
       recent_d = fresh_q | bus_swap;
-      due_d    = recent_q;
     end
     held     = ready_q & ~swap_apply;
-    to_ready = rec_i.in_frame ? decided : '0;
+    to_ready = lead_in_frame_i ? decided : '0;
     ready_d  = held | to_ready | cal_swap;
   end
 
-  assign pend = ready_q | fresh_q | recent_q | due_q;
+  assign pend = ready_q | fresh_q | recent_q;
 
   // Flag requests that merge into one swap
   always_comb begin
     merged = (held & to_ready) | (held & cal_swap) | (to_ready & cal_swap) | (bus_swap & fresh_q);
-    if (!rec_i.in_frame) begin
+    if (!lead_in_frame_i) begin
       merged = merged | (ready_q & decided);
     end
   end
@@ -557,7 +555,6 @@ module imf_pd
       sel_q       <= '0;
       fresh_q     <= '0;
       recent_q    <= '0;
-      due_q       <= '0;
       ready_q     <= '0;
       swap_done_q <= '0;
       bus_touch_q <= '0;
@@ -566,7 +563,6 @@ module imf_pd
       sel_q       <= sel_d;
       fresh_q     <= fresh_d;
       recent_q    <= recent_d;
-      due_q       <= due_d;
       ready_q     <= ready_d;
       swap_done_q <= swap_apply;
       bus_touch_q <= bus_touch_d;
@@ -602,9 +598,9 @@ module imf_pd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swapped_in_chirp_q <= '0;
-    end else if (!rec_i.in_frame) begin
+    end else if (!lead_in_frame_i) begin
       swapped_in_chirp_q <= '0;
-    end else if (slot0_q && rec_i.chirp_start) begin
+    end else if (chirp_apply) begin
       swapped_in_chirp_q <= swap_apply;
     end else begin
       swapped_in_chirp_q <= swapped_in_chirp_q | swap_apply;
@@ -622,12 +618,11 @@ module imf_pd
 
   // A swap left pending by the last chirp applies once the frame has ended, so only swaps inside
   // the frame count against that chirp
-  `IMF_ASSERT(
-      OneSwapPerChirp,
-      rec_i.in_frame && !(slot0_q && rec_i.chirp_start) |-> !(|(swap_apply & swapped_in_chirp_q)))
+  `IMF_ASSERT(OneSwapPerChirp,
+              lead_in_frame_i && !chirp_apply |-> !(|(swap_apply & swapped_in_chirp_q)))
   `IMF_ASSERT(ChirpStartSkipsUndecided, chirp_apply |-> !(|(swap_apply & ~ready_q)))
   `IMF_ASSERT(ReadyOnlyWhenPending, !(|(ready_q & ~pend)))
-  `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && rec_i.in_frame |-> slot0_q && rec_i.chirp_start)
+  `IMF_ASSERT(SwapOnlyAtChirpStart, |swap_apply && lead_in_frame_i |-> chirp_apply)
   `IMF_ASSERT(NoSwapInsideWindow, |swap_apply && slot0_q |-> !win0)
   `IMF_ASSERT(CorrFitsTable, d_win_q |-> corr_wide[DiffW-1] == corr_wide[PdW-1])
   `IMF_ASSERT(ProductWordsAddUp, !$isunknown({c_diff_q, c_frac_q})

@@ -195,20 +195,22 @@ module imf_top
   );
 
   imf_pd u_pd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pfd_stb_i   (pfd_stb_i),
-      .rec_i       (ramp_rec),
-      .fcw_i       (ramp_fcw),
-      .prof_i      (prof),
-      .advance_i   (frame_cfg.advance),
-      .bus_req_i   (pd_req),
-      .bus_rsp_o   (pd_rsp),
-      .cal_i       (cal2pd),
-      .cal_o       (pd2cal),
-      .fcw_o       (pd_fcw),
-      .flag_range_o(pd_range),
-      .flag_coll_o (pd_coll)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pfd_stb_i         (pfd_stb_i),
+      .lead_in_frame_i   (seq_rec.in_frame),
+      .lead_chirp_start_i(seq_rec.chirp_start),
+      .rec_i             (ramp_rec),
+      .fcw_i             (ramp_fcw),
+      .prof_i            (prof),
+      .advance_i         (frame_cfg.advance),
+      .bus_req_i         (pd_req),
+      .bus_rsp_o         (pd_rsp),
+      .cal_i             (cal2pd),
+      .cal_o             (pd2cal),
+      .fcw_o             (pd_fcw),
+      .flag_range_o      (pd_range),
+      .flag_coll_o       (pd_coll)
   );
 
   imf_mash u_mash (
