@@ -28,7 +28,6 @@ bit rand_cal_loop = 1'b0;
 bit rand_cal_beat = 1'b0;
 int unsigned rand_cal_profile = 0;
 longint rand_cal_since = 0;
-longint rand_sync_clk = -1000;
 
 // Sticky flags the model had set at the last look, for reads during frames
 bit [NumFlags-1:0] rand_flag_snap = '0;
@@ -110,19 +109,13 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank write or swap request of profile p cannot meet the apply of a pending swap. The
-// design applies it two cycles after the chirp start (swap_near_start), so the three cycles
-// after every chirp start are avoided as well.
+// A bank write or swap request of profile p cannot meet the apply of a pending swap. The three
+// cycles after every chirp start or frame end are avoided, where the design still holds swaps
+// pending that the model has applied.
 function automatic bit rand_bank_ok(int unsigned p);
   if (rand_apply_behind() <= 3 || !model.sel_settled(p)) return 1'b0;
   if (!model.pd_pend[p]) return 1'b1;
   return rand_apply_ahead() > 8;
-endfunction
-
-// CTRL writes keep clear of the cycles between a sync and its frame's first lead cycle, where
-// the design takes arm late (sync_arm_window)
-function automatic bit rand_ctrl_ok();
-  return longint'(clk_count) - rand_sync_clk >= 12;
 endfunction
 
 // Profiles that calibration may own. In the closed loop the model tells the clock of an engine
@@ -299,14 +292,10 @@ endtask
 task automatic rand_commit();
   bit with_arm;
   bit busy;
-  if (!rand_commit_settled() || model.frame_pending || !rand_ctrl_ok()) return;
+  if (!rand_commit_settled() || model.frame_pending) return;
+  if (rand_cal_loop && rand_cal_on) return;
   with_arm = !model.arm && (rnd() % 3 == 0);
   busy = model.lead_busy();
-
-  // Keep the count above the frames run, the design misses a lower one (commit_count_lower)
-  if (model.arm && !model.commit_pending && model.shadow_count[15:0] != 0 &&
-      model.shadow_count[15:0] <= model.frames_this_arm + 1)
-    rand_write(RegFrameCount, 32'(model.frames_this_arm + rnd_range(2, 4)), 4'hF, "shadow");
   if (model.arm && model.commit_pending) return;
   rand_write(RegCtrl, {29'd0, 1'b1, model.sync_src, with_arm | model.arm}, 4'hF, "ctrl");
   rand_note(busy ? "commits in frame" : "commits idle");
@@ -323,7 +312,6 @@ task automatic rand_sync();
   busy = model.out_busy(current_cycle);
   armed = model.arm;
   sync_edge(edge_in_cycle);
-  rand_sync_clk = clk_count;
   rand_note($sformatf("syncs on edge %0d", edge_in_cycle));
   if (busy) rand_note("syncs in frame");
   else if (!armed) rand_note("syncs disarmed");
@@ -331,16 +319,14 @@ endtask
 
 // Trigger write with the trigger source selected in the same write, then the pin again
 task automatic rand_trigger();
-  if (!rand_sync_ok() || !rand_ctrl_ok()) return;
+  if (!rand_sync_ok()) return;
   rand_write(RegCtrl, {28'd0, 1'b1, 1'b0, 1'b1, model.arm}, 4'hF, "ctrl");
-  rand_sync_clk = clk_count;
   rand_note("triggers");
   wait_clk(rnd_range(0, 6));
   rand_write(RegCtrl, {30'd0, 1'b0, model.arm}, 4'hF, "ctrl");
 endtask
 
 task automatic rand_arm(bit set);
-  if (!rand_ctrl_ok()) return;
   if (set && (!model.config_valid || !rand_commit_settled())) return;
   rand_write(RegCtrl, {30'd0, model.sync_src, set}, 4'hF, "ctrl");
   rand_note(set ? "arm writes" : "disarm writes");
@@ -371,7 +357,7 @@ task automatic rand_swap();
   mask = 8'(1) << (rnd() % NumProfiles);
   if (rnd() % 4 == 0) mask |= 8'(1) << (rnd() % NumProfiles);
 
-  // Keep a request clear of the apply of a pending swap, which loses it (swap_near_start)
+  // Keep a request clear of the apply of a pending swap
   for (int p = 0; p < NumProfiles; p++) if (mask[p] && !rand_bank_ok(p)) return;
   apb_write_err(RegPdSwap, 32'(mask), 4'hF, err);
   if (apb_aborted) return;
@@ -569,6 +555,7 @@ task automatic rand_cal_enable();
   int unsigned candidates[$];
   int unsigned p;
   bit freeze;
+  if (rand_cal_loop && model.commit_pending) return;
   for (int q = 0; q < NumProfiles; q++) if (rand_cal_candidate(q)) candidates.push_back(q);
   if (candidates.size() == 0) return;
   p = candidates[rnd()%candidates.size()];
@@ -598,14 +585,43 @@ endfunction
 
 // Toggle freeze, outside the closed loop only while the beat is off
 task automatic rand_cal_freeze();
+  bit settled;
   if (rand_cal_beat && !rand_cal_loop) return;
+  if (rand_cal_loop) begin
+    rand_cal_wait_settled(3000, settled);
+    if (!settled) return;
+  end
   rand_write(RegCalCtrl, {model.cal_ctrl[31:2], !model.cal_ctrl[1], 1'b1}, 4'hF, "cal");
   rand_note(model.cal_ctrl[1] ? "cal freezes" : "cal unfreezes");
 endtask
 
+// Wait until no pass result or engine swap is outstanding, 1 when it came in time. In the
+// closed loop a disable, a freeze toggle or a commit is kept out of an update, because the model
+// takes the pass as ended at the ramp end and does not follow an update that is cut short.
+function automatic bit rand_cal_idle();
+  if (model.fork_open || !model.sel_settled(rand_cal_profile)) return 1'b0;
+  if (model.now_clk <= model.cal_window_end) return 1'b0;
+  foreach (model.cal_events[n])
+    if (model.cal_events[n].kind == CalEvRampEnd && model.cal_events[n].ramp_end_clk <= model.now_clk)
+      return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic rand_cal_wait_settled(longint unsigned max_clocks, output bit settled);
+  longint unsigned limit;
+  limit = clk_count + max_clocks;
+  while (!rand_cal_idle() && clk_count < limit) @(negedge clk);
+  settled = rand_cal_idle();
+endtask
+
 // Disable and let the engine's last result and swap settle, then compare the banks
-task automatic rand_cal_disable();
+task automatic rand_cal_disable(longint unsigned max_wait = 3000);
   logic [31:0] status;
+  bit settled;
+  if (rand_cal_loop) begin
+    rand_cal_wait_settled(max_wait, settled);
+    if (!settled) return;
+  end
   rand_write(RegCalCtrl, {model.cal_ctrl[31:1], 1'b0}, 4'hF, "cal");
   beat_enable = 1'b0;
   rand_cal_on = 1'b0;
@@ -621,6 +637,12 @@ task automatic rand_cal_disable();
            status[15:0]);
 endtask
 
+// Count the engine passes and updates of the model before it is reset
+function automatic void rand_note_engine();
+  rand_note("engine passes", int'(model.cal_passes_seen));
+  rand_note("engine updates", int'(model.cal_updates_seen));
+endfunction
+
 // Reset during a transfer, then an access in the first clock after release
 task automatic rand_reset();
   logic [31:0] value;
@@ -629,6 +651,7 @@ task automatic rand_reset();
   kind = rnd() % 4;
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
+  rand_note_engine();
   $display("random: reset in cycle %0d, %s", current_cycle,
            model.out_busy(current_cycle) ? "frame busy" : "no frame");
   if (model.out_busy(current_cycle)) rand_note("resets in frame");
@@ -663,7 +686,6 @@ task automatic rand_reset();
   endcase
   rand_note("accesses after reset");
   rand_cal_on = 1'b0;
-  rand_sync_clk = -1000;
   rand_flag_snap = '0;
   rand_flag_snap_cycle = 0;
   check_flags("after reset");
@@ -730,14 +752,16 @@ task automatic rand_test_regress();
 
   // Wind down and compare the end state
   $display("random: wind down");
-  if (rand_cal_on) rand_cal_disable();
   wait_clk(12);
   rand_arm(1'b0);
   wait_frames_done(200_000);
+  if (rand_cal_on) rand_cal_disable(200_000);
+  if (rand_cal_on) tb_error("the engine did not settle for the disable of the wind down");
   wait_pfd(20);
   check_flags("random regress end");
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
+  rand_note_engine();
   rand_report(target);
 endtask
 
@@ -788,6 +812,8 @@ task automatic rand_report(int unsigned target);
       continue;
     if (rand_seen(required[i]) == 0) tb_error($sformatf("the run exercised no %s", required[i]));
   end
+  if (rand_cal_loop && rand_seen("engine updates") == 0)
+    tb_error("the closed loop ran no engine update");
   if (rand_seen("resets") != RandEpochs - 1)
     tb_error($sformatf("%0d resets, expected %0d", rand_seen("resets"), RandEpochs - 1));
 endtask
