@@ -6,7 +6,8 @@ module imf_swap_props
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          pfd_stb_i,
-    input imf_rec_t                      rec_i,
+    input logic                          lead_in_frame_i,
+    input logic                          lead_chirp_start_i,
     input imf_pd_req_t                   bus_req_i,
     input imf_pd_rsp_t                   bus_rsp_o,
     input imf_cal2pd_t                   cal_i,
@@ -14,16 +15,16 @@ module imf_swap_props
     input logic                          flag_coll_o,
     input logic        [NumProfiles-1:0] fresh_q,
     input logic        [NumProfiles-1:0] recent_q,
-    input logic        [NumProfiles-1:0] due_q,
     input logic        [NumProfiles-1:0] ready_q
 );
 
   // Age of a bus request in slot 0 clocks after the clock that took it
-  // The second slot 0 decides it, and from then on it counts as decided.
+  // The first slot 0 from the clock after the take decides it, against the
+  // lead record there, and from then on it counts as decided.
   localparam int unsigned AgeW = 2;
   localparam logic [AgeW-1:0] AgeNone = 2'd0;
-  localparam logic [AgeW-1:0] AgeDecide = 2'd2;
-  localparam logic [AgeW-1:0] AgeDecided = 2'd3;
+  localparam logic [AgeW-1:0] AgeDecide = 2'd1;
+  localparam logic [AgeW-1:0] AgeDecided = 2'd2;
 
   typedef logic [NumProfiles-1:0] mask_t;
 
@@ -32,7 +33,8 @@ module imf_swap_props
   logic                                    stb1_q;
   logic                                    stb2_q;
   logic                                    last_slot0;
-  imf_rec_t                                rec_q;
+  logic                                    lead_in_frame_q;
+  logic                                    lead_chirp_start_q;
   imf_pd_req_t                             bus_req_q;
   logic                                    ack_q;
   mask_t                                   sel_q;
@@ -54,25 +56,27 @@ module imf_swap_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q      <= 1'b0;
-      run2_q     <= 1'b0;
-      stb1_q     <= 1'b0;
-      stb2_q     <= 1'b0;
-      rec_q      <= '0;
-      bus_req_q  <= '0;
-      ack_q      <= 1'b0;
-      sel_q      <= '0;
-      cal_take_q <= '0;
+      run_q              <= 1'b0;
+      run2_q             <= 1'b0;
+      stb1_q             <= 1'b0;
+      stb2_q             <= 1'b0;
+      lead_in_frame_q    <= 1'b0;
+      lead_chirp_start_q <= 1'b0;
+      bus_req_q          <= '0;
+      ack_q              <= 1'b0;
+      sel_q              <= '0;
+      cal_take_q         <= '0;
     end else begin
-      run_q      <= 1'b1;
-      run2_q     <= run_q;
-      stb1_q     <= pfd_stb_i;
-      stb2_q     <= stb1_q;
-      rec_q      <= rec_i;
-      bus_req_q  <= bus_req_i;
-      ack_q      <= bus_rsp_o.ack;
-      sel_q      <= cal_o.sel;
-      cal_take_q <= cal_take;
+      run_q              <= 1'b1;
+      run2_q             <= run_q;
+      stb1_q             <= pfd_stb_i;
+      stb2_q             <= stb1_q;
+      lead_in_frame_q    <= lead_in_frame_i;
+      lead_chirp_start_q <= lead_chirp_start_i;
+      bus_req_q          <= bus_req_i;
+      ack_q              <= bus_rsp_o.ack;
+      sel_q              <= cal_o.sel;
+      cal_take_q         <= cal_take;
     end
   end
 
@@ -104,8 +108,8 @@ module imf_swap_props
         age_d[p] = AgeW'(1);
       end
 
-      must_apply[p] = owed_q[p] && (rec_q.in_frame ?
-          (last_slot0 && rec_q.chirp_start && (cal_due_q[p] || age_q[p] == AgeDecided)) :
+      must_apply[p] = owed_q[p] && (lead_in_frame_q ?
+          (last_slot0 && lead_chirp_start_q && (cal_due_q[p] || age_q[p] == AgeDecided)) :
           (cal_due_q[p] || age_q[p] == AgeDecided ||
            (last_slot0 && age_q[p] == AgeDecide)));
     end
@@ -154,15 +158,15 @@ module imf_swap_props
         !rst_ni || !run_q || !(cal_due_d[p] || age_d[p] == AgeDecided) || ready_q[p]);
     SwapAgingLemma_A :
     assert property (@(posedge clk_i)
-        !rst_ni || !run_q || !(fresh_q[p] || recent_q[p] || due_q[p]) || age_d[p] != AgeNone);
-    SwapDueLemma_A :
-    assert property (@(posedge clk_i) !rst_ni || !run_q || !due_q[p] || age_d[p] >= AgeDecide);
+        !rst_ni || !run_q || !(fresh_q[p] || recent_q[p]) || age_d[p] != AgeNone);
+    SwapRecentLemma_A :
+    assert property (@(posedge clk_i) !rst_ni || !run_q || !recent_q[p] || stb1_q);
     SwapYoungLemma_A :
     assert property (@(posedge clk_i)
-        !rst_ni || !run_q || age_d[p] != AgeW'(1) || fresh_q[p] || recent_q[p]);
+        !rst_ni || !run_q || age_d[p] != AgeDecide || fresh_q[p] || recent_q[p]);
     SwapDecideLemma_A :
     assert property (@(posedge clk_i)
-        !rst_ni || !run_q || age_d[p] != AgeDecide || (stb1_q ? due_q[p] : (recent_q[p] || due_q[p])));
+        !rst_ni || !run_q || age_d[p] != AgeDecide || !stb1_q || recent_q[p]);
     SwapModelLemma_A :
     assert property (@(posedge clk_i)
         !rst_ni || !(cal_due_q[p] || age_q[p] != AgeNone) || owed_q[p]);
