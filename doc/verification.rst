@@ -120,18 +120,14 @@ them, for every profile without an outstanding engine swap. Table reads of the
 calibrated profile are compared once no engine result or swap is outstanding.
 Flag 6 is compared except within 4 clocks of a monitor flag pulse.
 
-A pass that ends without an update ends at the count check (discarded, 29
-clocks after the ramp end) or at the decision (frozen or diverged, 104 clocks).
-A chirp of the profile that starts in the output timeline before then does not
-count for the next pass. The specification gives no clock for the end of a
-pass, so these figures come from the pipeline of ``doc/pd_cal.rst``, and the
-model stops comparing the status fields when a chirp starts within 104 clocks
-of such a ramp end, until a swap, an enable, a retarget or a commit starts the
-count again. It does the same when the modulus check is off while a fork is
-open and the model has to guess the boundary. The design is not consistent
-here. In ``cal_freeze`` it leaves out the chirp that starts 96 clocks after the
-ramp end of a frozen pass of two chirps, and in ``cov_cal_limits`` it counts
-the chirp that starts 96 clocks after a frozen pass of one chirp.
+A pass that is discarded, frozen or diverged ends at the ramp end of its K-th
+chirp and an update ends when its swap applies, so the model counts the next
+chirp of the profile from that clock on, while the report of the pass is still
+on its way. The report only changes the busy bit of a stopped engine. A change
+of K applies to the pass in progress, and the pass ends with the first chirp
+that brings its count to K or past it. The top-level bench delays the chirp
+starts and ramp ends by the same 27 clocks as the monitor results, so the
+model sees them in the order of the output timeline.
 
 Tests
 -----

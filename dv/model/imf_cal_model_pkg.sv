@@ -128,12 +128,10 @@ package imf_cal_model_pkg;
     imf_cal_model_cfg_t    cfg;
     imf_cal_model_status_t status;
     state_e                state;
-    state_e                state_after;
     longint                prev_rms;
 
     // Pass accumulators
     int                    started                [$];
-    int unsigned           counted;
     int                    sample_chirp;
     longint                node_sum               [PdEntries];
     longint                count;
@@ -174,7 +172,6 @@ package imf_cal_model_pkg;
       cfg.advance = keep.advance;
       status = '{default: 0};
       state = StateOff;
-      state_after = StateOff;
       prev_rms = 0;
       clear_pass();
     endfunction
@@ -185,10 +182,8 @@ package imf_cal_model_pkg;
       copy.cfg = cfg;
       copy.status = status;
       copy.state = state;
-      copy.state_after = state_after;
       copy.prev_rms = prev_rms;
       copy.started = started;
-      copy.counted = counted;
       copy.sample_chirp = sample_chirp;
       copy.node_sum = node_sum;
       copy.count = count;
@@ -214,7 +209,6 @@ package imf_cal_model_pkg;
     // Start counting chirps for a new pass
     function void clear_pass();
       started.delete();
-      counted = 0;
       sample_chirp = -1;
       foreach (node_sum[i]) node_sum[i] = 0;
       count = 0;
@@ -244,6 +238,7 @@ package imf_cal_model_pkg;
       // End a pass in progress
       if (disabling) begin
         state = StateOff;
+        status.stopped = 0;
         clear_pass();
       end else if (enabling) begin
         state = StateCount;
@@ -260,7 +255,7 @@ package imf_cal_model_pkg;
     // Commit applied
     function void commit();
       status.prev_valid = 0;
-      if (state == StateCount || state == StateWaitSwap || state == StateEnding) begin
+      if (state == StateCount || state == StateWaitSwap) begin
         state = StateCount;
         clear_pass();
       end
@@ -281,9 +276,15 @@ package imf_cal_model_pkg;
 
     // Chirp of the calibrated profile starts in the output timeline, 1 when it counts
     function bit chirp_start(int chirp);
-      if (state != StateCount || started.size() >= chirps_per_pass()) return 0;
+      if (state != StateCount) return 0;
       started.push_back(chirp);
       return 1;
+    endfunction
+
+    // Position of a counted chirp in its pass, from one
+    function int position_in_pass(int chirp);
+      foreach (started[i]) if (started[i] == chirp) return i + 1;
+      return 0;
     endfunction
 
     function bit in_pass(int chirp);
@@ -395,10 +396,13 @@ package imf_cal_model_pkg;
 
     // Ramp of a chirp of the calibrated profile ended, 1 when it ends a pass
     function bit chirp_end(int chirp, int active[PdEntries], output imf_cal_pass_t pass);
+      int position;
       pass = '{result: CalPassDiscarded, default: 0};
-      if (state != StateCount || !in_pass(chirp)) return 0;
-      counted++;
-      if (counted < chirps_per_pass()) return 0;
+      if (state != StateCount) return 0;
+      position = position_in_pass(chirp);
+
+      // K read at the ramp end, so a change of K applies to the pass in progress
+      if (position == 0 || position < chirps_per_pass()) return 0;
       evaluate(active, pass);
       return 1;
     endfunction
@@ -457,18 +461,16 @@ package imf_cal_model_pkg;
       endcase
     endfunction
 
+    // End the pass at its last ramp end
     function void finish_pass(ref imf_cal_pass_t pass, input state_e next);
       pass.prev_valid = status.prev_valid;
       pass.passes = status.passes;
-      state = StateEnding;
-      state_after = next;
+      state = next;
       clear_pass();
     endfunction
 
-    // Result of the pass reported, so later chirp starts count for the next pass
+    // Result of the pass reported, which only shows the stopped engine as not busy
     function void pass_end();
-      if (state != StateEnding) return;
-      state = state_after;
       set_busy();
     endfunction
 

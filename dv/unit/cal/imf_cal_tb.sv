@@ -7,11 +7,13 @@ module imf_cal_tb;
   import imf_cal_model_pkg::*;
 
   localparam int RecordLag = 24;
-  localparam int EventLag = RecordLag + MonPipeLat;
   localparam int RingSize = 128;
   localparam int SettleClocks = 8;
   localparam int AbortClocks = 4;
-  localparam int ReportLimit = 1000;
+  localparam int DiscardLimit = 55;
+  localparam int DecisionLimit = 130;
+  localparam int UpdateLimit = 1030;
+  localparam int UpdateSpan = 900;
   localparam int LeadGapMin = 150;
 
   logic                               clk;
@@ -348,6 +350,7 @@ module imf_cal_tb;
   typedef struct {
     imf_cal_pass_t pass;
     longint        evaluated;
+    longint        first_read;
     longint        bus_accesses;
     imf_cal_model  snapshot;
     bit            reported;
@@ -359,15 +362,15 @@ module imf_cal_tb;
   int unsigned shown_profile = 0;
   int          reset_hold = 0;
   bit          start_near = 0;
+  bit          result_due = 0;
+  bit          busy_check = 0;
   pending_t    pending        [$];
   int          write_count    [PdEntries];
   int          write_value_of [PdEntries];
   longint      settle_until = 0;
+  longint      own_settle_until = 0;
   longint      abort_until = -1;
-  longint      swap_window_until = -1;
-  int unsigned swap_expected_profile;
   bit          swap_expected = 0;
-  longint      swap_expected_from = 0;
   int          active_of_model[PdEntries];
   bit          frozen_passes_seen = 0;
 
@@ -421,35 +424,45 @@ module imf_cal_tb;
     for (int i = 0; i < PdEntries; i++) t[i] = int'(bank[sel_q[cal_cfg.profile]][cal_cfg.profile][i]);
   endfunction
 
-  // Feed one delayed record event to the model
+  function automatic bit chirp_starts(ring_t slot);
+    return slot.cycle_start && slot.rec.in_frame && slot.rec.chirp_start;
+  endfunction
+
+  // First clock after the last ramp cycle
+  function automatic bit ramp_ends(ring_t slot);
+    return slot.cycle_start && slot.rec.in_frame && slot.rec.phase == PhaseReturn &&
+        int'($signed(slot.rec.k)) == slot.ramp_len;
+  endfunction
+
+  // Feed one record event of the output timeline to the model
   function automatic void record_event(ring_t slot);
     imf_cal_pass_t pass;
     int t[PdEntries];
-    if (!slot.cycle_start || !slot.rec.in_frame) return;
-    if (int'(slot.rec.profile) != int'(cal_cfg.profile)) return;
-    if (slot.rec.phase == PhaseReturn && int'($signed(slot.rec.k)) == slot.ramp_len) begin
-      imf_cal_model snapshot;
-      snapshot = model.clone();
-      active_table(t);
-      if (model.chirp_end(int'(slot.rec.chirp), t, pass)) begin
-        pending_t item;
-        if (pending.size() != 0) fail("a pass ended while the previous one was not reported");
-        item.pass = pass;
-        item.evaluated = drive_edge;
-        item.bus_accesses = 0;
-        item.snapshot = snapshot;
-        item.reported = 0;
-        pending.push_back(item);
-        foreach (write_count[i]) write_count[i] = 0;
-      end
-    end
+    imf_cal_model snapshot;
+    pending_t item;
+    if (!ramp_ends(slot) || int'(slot.rec.profile) != int'(cal_cfg.profile)) return;
+    snapshot = model.clone();
+    active_table(t);
+    if (!model.chirp_end(int'(slot.rec.chirp), t, pass)) return;
+    if (trace)
+      $display("cal: edge %0d chirp %0d ramp ends pass %0d (%s)", drive_edge, slot.rec.chirp,
+               pass.passes, pass.result.name());
+    if (pending.size() != 0) fail("a pass ended while the previous one was not reported");
+    item.pass = pass;
+    item.evaluated = drive_edge;
+    item.first_read = -1;
+    item.bus_accesses = 0;
+    item.snapshot = snapshot;
+    item.reported = 0;
+    pending.push_back(item);
+    foreach (write_count[i]) write_count[i] = 0;
   endfunction
 
   // Compare the status outputs with what the engine must show
   function automatic void compare_status(string where);
     if (status.busy !== shown.busy)
       fail($sformatf("%s: busy %0b, expected %0b", where, status.busy, shown.busy));
-    if (cal_cfg.en && status.stopped !== shown.stopped)
+    if (status.stopped !== shown.stopped)
       fail($sformatf("%s: stopped %0b, expected %0b", where, status.stopped, shown.stopped));
     if (status.prev_valid !== shown.prev_valid)
       fail($sformatf("%s: previous valid %0b, expected %0b", where, status.prev_valid,
@@ -462,6 +475,15 @@ module imf_cal_tb;
       fail($sformatf("%s: rms %0d, expected %0d", where, status.rms, shown.rms));
     if (status.mean !== CalMeanW'(shown.mean))
       fail($sformatf("%s: mean %0d, expected %0d", where, $signed(status.mean), shown.mean));
+  endfunction
+
+  // Latest clock after the last ramp end that may show the report
+  function automatic longint report_limit(pending_t item);
+    case (item.pass.result)
+      CalPassDiscarded: return DiscardLimit;
+      CalPassUpdated: return UpdateLimit + item.bus_accesses;
+      default: return DecisionLimit;
+    endcase
   endfunction
 
   // Check the report of the oldest pass
@@ -481,9 +503,10 @@ module imf_cal_tb;
     passes_checked++;
     if (trace)
       $display("cal: edge %0d %s reported %0d clocks after its last ramp end", edge_count, where,
-               edge_count - item.evaluated);
+               edge_count + 1 - item.evaluated);
     passes_of_kind[int'(pass.result)]++;
-    if (edge_count - item.evaluated > worst_report) worst_report = edge_count - item.evaluated;
+    if (edge_count + 1 - item.evaluated > worst_report)
+      worst_report = edge_count + 1 - item.evaluated;
 
     // Reported fields and flags
     if (pass.result != CalPassDiscarded) begin
@@ -524,12 +547,20 @@ module imf_cal_tb;
       if (wrong > 5) fail($sformatf("%s: %0d nodes wrong in all", where, wrong));
     end
 
-    // Swap request of an update or a rollback
+    // Swap request of an update or a rollback in the clock of the report
     if (pass.swap) begin
       swap_expected = 1'b1;
-      swap_expected_profile = pass.profile;
-      swap_expected_from = edge_count;
+      if (!pd_out.swap_req)
+        fail($sformatf("%s: no swap request in the clock of the report", where));
+      else if (pd_out.profile != pass.profile)
+        fail($sformatf("%s: swap request for profile %0d", where, pd_out.profile));
     end
+
+    // Update span from its first table read to the swap request
+    if (pass.result == CalPassUpdated && item.first_read >= 0 &&
+        edge_count + 1 - item.first_read > UpdateSpan + item.bus_accesses)
+      fail($sformatf("%s: update took %0d clocks from its first read, limit %0d", where,
+                     edge_count + 1 - item.first_read, UpdateSpan + item.bus_accesses));
   endfunction
 
   // Check the outputs of the last rising edge
@@ -540,16 +571,25 @@ module imf_cal_tb;
                shown.prev_valid);
     prev_valid_last = status.prev_valid;
     if (rst_n && edge_count > 2) begin
-      // Pass reports
+      // Pass reports and swap requests
+      swap_expected = 1'b0;
       if (flag_pass) check_report();
       else if (flag_conv || flag_div) fail("converged or diverged flag without a pass-done pulse");
+      if (pd_out.swap_req && !swap_expected)
+        fail($sformatf("swap request for profile %0d outside the report of an update or rollback",
+                       pd_out.profile));
+
+      // Start of the update
+      if (pending.size() != 0 && pending[0].pass.result == CalPassUpdated &&
+          pending[0].first_read < 0 && pd_out.rd_req)
+        pending[0].first_read = edge_count + 1;
 
       // Pass report deadline
       if (pending.size() != 0 &&
-          edge_count - pending[0].evaluated > ReportLimit + pending[0].bus_accesses) begin
+          edge_count + 1 - pending[0].evaluated > report_limit(pending[0])) begin
         fail($sformatf("pass %0d (%s) not reported within %0d clocks of its last ramp end",
                        pending[0].pass.passes, pending[0].pass.result.name(),
-                       ReportLimit + pending[0].bus_accesses));
+                       report_limit(pending[0])));
         pending[0].bus_accesses = 1 << 30;
       end
 
@@ -557,7 +597,7 @@ module imf_cal_tb;
       if (!flag_pass && edge_count >= settle_until) compare_status("steady");
 
       // Ownership
-      if (edge_count >= settle_until) begin
+      if (edge_count >= settle_until && edge_count >= own_settle_until) begin
         if (pd_out.own !== cal_cfg.en)
           fail($sformatf("own %0b with CAL_CTRL.en %0b", pd_out.own, cal_cfg.en));
         if (cal_cfg.en && pd_out.profile !== cal_cfg.profile)
@@ -565,22 +605,6 @@ module imf_cal_tb;
                          cal_cfg.profile));
       end
 
-      // Swap requests
-      if (swap_seen) begin
-        if (swap_expected && edge_count - swap_expected_from <= 1) begin
-          swap_expected = 1'b0;
-          if (swap_profile != swap_expected_profile)
-            fail($sformatf("swap request for profile %0d, expected %0d", swap_profile,
-                           swap_expected_profile));
-        end else begin
-          fail($sformatf("swap request for profile %0d without an update or rollback",
-                         swap_profile));
-        end
-      end
-      if (swap_expected && edge_count - swap_expected_from > 1) begin
-        fail("no swap request in the clock of the pass report or the one after");
-        swap_expected = 1'b0;
-      end
 
       // Table writes and reads only for an update
       if (write_seen) begin
@@ -650,12 +674,17 @@ module imf_cal_tb;
       settle_until = e + 6;
     end
 
-    // Settings from the test sequence, kept clear of output chirp starts
+    // Settings from the test sequence, kept clear of output chirp starts and ramp ends
     commit_apply = 1'b0;
+    busy_check = 0;
     start_near = 0;
     for (longint d = e - RecordLag - 4; d <= e - RecordLag + 4; d++)
-      if (d >= 0 && ring[d%RingSize].cycle_start && ring[d%RingSize].rec.chirp_start) start_near = 1;
-    if (rst_n && cfg_request && !start_near) begin
+      if (d >= 0 && (chirp_starts(ring[d%RingSize]) || ramp_ends(ring[d%RingSize]))) start_near = 1;
+
+    // Hold an end of the count while a pass that ended without an update awaits its report
+    result_due = pending.size() != 0 && pending[0].pass.result != CalPassUpdated;
+    if (rst_n && cfg_request && !start_near &&
+        !(result_due && (cfg_next.en != cal_cfg.en || cfg_next.profile != cal_cfg.profile))) begin
       imf_cal_model_cfg_t snapshot;
       bit enabling;
       bit ending;
@@ -675,10 +704,13 @@ module imf_cal_tb;
       end
       if (enabling || cfg_next.profile != shown_profile) shown.prev_valid = 0;
       shown_profile = cfg_next.profile;
+      if (!cal_cfg.en) shown.stopped = 0;
       shown.busy = cal_cfg.en && !shown.stopped;
-      settle_until = e + SettleClocks;
+      busy_check = 1;
+      own_settle_until = e + SettleClocks;
     end
-    if (rst_n && commit_request && !start_near && gap_left > 0 && lead_frame_end_age >= 20) begin
+    if (rst_n && commit_request && !start_near && !result_due && gap_left > 0 &&
+        lead_frame_end_age >= 20) begin
       commit_request = 0;
       commit_apply = 1'b1;
       advance = AdvanceW'(commit_advance);
@@ -726,14 +758,12 @@ module imf_cal_tb;
     ring[e%RingSize] = slot;
     rec_out = (e >= RecordLag) ? ring[(e-RecordLag)%RingSize].rec : '0;
 
-    // Delayed record events for the model
-    if (rst_n && e >= EventLag) record_event(ring[(e-EventLag)%RingSize]);
-
-    // Monitor results
+    // Ramp ends, chirp starts and monitor results of the output timeline
     if (rst_n && e >= RecordLag) begin
       ring_t out_slot;
       out_slot = ring[(e-RecordLag)%RingSize];
-      if (out_slot.cycle_start && out_slot.rec.chirp_start && out_slot.rec.in_frame &&
+      record_event(out_slot);
+      if (chirp_starts(out_slot) && out_slot.rec.in_frame &&
           int'(out_slot.rec.profile) == int'(cal_cfg.profile)) begin
         bit counts;
         counts = model.chirp_start(int'(out_slot.rec.chirp));
@@ -754,25 +784,27 @@ module imf_cal_tb;
         if (cal_cfg.en && rec_out.profile == cal_cfg.profile &&
             (rec_out.phase == PhaseIdle || rec_out.phase == PhaseRamp) && rec_out.in_frame) begin
           mon_item_t item;
+          imf_cal_sample_t s;
           item.due = e + MonPipeLat;
           item.out = monitor_sample(rec_out);
           mon_queue.push_back(item);
+
+          // Hand the model the sample at its arrival, in order with the chirp events
+          s.chirp = int'(item.out.chirp);
+          s.k = int'($signed(item.out.k));
+          s.adc = item.out.adc;
+          s.accepted = item.out.accepted;
+          s.first = item.out.first;
+          s.slope_err = longint'($signed(item.out.slope_err));
+          model.sample(s);
         end
       end
     end
     mon_valid = 1'b0;
     if (rst_n && mon_queue.size() != 0 && mon_queue[0].due == e) begin
-      imf_cal_sample_t s;
       mon = mon_queue.pop_front().out;
       mon_valid = 1'b1;
       samples_sent++;
-      s.chirp = int'(mon.chirp);
-      s.k = int'($signed(mon.k));
-      s.adc = mon.adc;
-      s.accepted = mon.accepted;
-      s.first = mon.first;
-      s.slope_err = longint'($signed(mon.slope_err));
-      if (int'(mon.profile) == int'(cal_cfg.profile)) model.sample(s);
     end
 
     // Bus traffic on the bank RAMs
@@ -789,7 +821,7 @@ module imf_cal_tb;
       b = $urandom_range(0, 1);
       if (!busy[b]) begin
         busy[b] = 1'b1;
-        if (pending.size() != 0) pending[0].bus_accesses++;
+        if (pending.size() != 0 && pending[0].first_read >= 0) pending[0].bus_accesses++;
       end
     end
     if (rst_n && $urandom_range(0, 999) < bus_touch_share) begin
@@ -810,6 +842,14 @@ module imf_cal_tb;
   always @(negedge clk) begin
     check_outputs();
     drive_inputs();
+
+    // Check busy in the clock in which a CAL_CTRL write completes
+    if (busy_check) begin
+      #0.5;
+      if (status.busy !== shown.busy)
+        fail($sformatf("busy %0b in the clock of the CAL_CTRL write, expected %0b", status.busy,
+                       shown.busy));
+    end
   end
 
   // Settings
@@ -909,6 +949,7 @@ module imf_cal_tb;
     if ($urandom_range(0, 3) == 0) c.mu_shift = CalMuW'($urandom_range(0, 10));
     if ($urandom_range(0, 3) == 0) c.conv_thr = CalRmsW'($urandom_range(0, 3000));
     if ($urandom_range(0, 3) == 0) c.min_samples = LenW'($urandom_range(0, 150));
+    if ($urandom_range(0, 3) == 0) c.chirps = CalChirpW'($urandom_range(0, 4));
   endtask
 
   // Tests
@@ -967,7 +1008,7 @@ module imf_cal_tb;
         default: ;
       endcase
     end
-    wait_idle_engine(ReportLimit * 2);
+    wait_idle_engine(UpdateLimit * 2);
     c.en = 1'b0;
     apply_cfg(c);
     clocks(10);
@@ -1005,7 +1046,7 @@ module imf_cal_tb;
       c.en = 1'b1;
       apply_cfg(c);
       wait_chirps(8);
-      wait_idle_engine(ReportLimit * 2);
+      wait_idle_engine(UpdateLimit * 2);
       c.en = 1'b0;
       apply_cfg(c);
       clocks(10);
@@ -1034,7 +1075,7 @@ module imf_cal_tb;
       noise_amp = 2000;
       wait_chirps(4);
       c.en = 1'b0;
-      wait_idle_engine(ReportLimit * 2);
+      wait_idle_engine(UpdateLimit * 2);
       apply_cfg(c);
       clocks(10);
     end
