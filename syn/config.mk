@@ -43,3 +43,6 @@ export PLACE_DENSITY ?= 0.55
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(IMF_ROOT)/syn/time_reset.tcl
+
+# Report setup and hold for each corner apart
+export POST_FINAL_REPORT_TCL = $(IMF_ROOT)/syn/corner_report.tcl
