@@ -15,7 +15,7 @@ foreach corner $::env(CORNERS) {
     puts $channel "section $corner $check"
     close $channel
     report_checks -corner $corner -path_delay $check -group_path_count 1 \
-      -format end -digits 2 >> $corner_file
+      -format end -digits 2 -no_line_splits >> $corner_file
   }
 }
 set channel [open $corner_file a]
