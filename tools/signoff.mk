@@ -29,11 +29,11 @@ GATESIM_SEED ?= 1
 GATESIM_TIMEOUT ?= 1800
 GATESIM_CELLS = $(wildcard $(SIGNOFF_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(SIGNOFF_PLATFORM)/verilog/stdcell/empty.v
-GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) --cache $(GATESIM_DIR)/cache -nospecify \
+GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) -nospecify \
   $(addprefix -v ,$(GATESIM_CELLS)) -f $(IMF_ROOT)/dv/gate/imf_gate.f
 GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_gate_xcheck.sv
 
-.PHONY: equiv gatesim signoff-netlist
+.PHONY: equiv equiv-routed gatesim gatesim-routed signoff-netlist
 
 # Synthesize the macro build with its inner stages, below eqcheck's folder
 signoff-netlist: synth-env check-rtl
@@ -47,32 +47,36 @@ signoff-netlist: synth-env check-rtl
 	  { echo "signoff: FAILED, synthesis left no netlist or no stages"; exit 1; }
 	@echo "signoff: netlist $(EQCHECK_NETLIST)"
 
-# Prove the whole netlist equal to the RTL, with the macros compared at their pins
-equiv: signoff-netlist
+# Write the reference of top $(2) in folder $(1)/in, with the macros as boxes
+define eqcheck_reference
 	@for lib in $(SIGNOFF_CELL_LIBS) $(SIGNOFF_MACRO_LIBS); do \
 	  test -f $$lib || { echo "eqcheck: FAILED, $$lib is missing"; exit 1; }; \
 	done
-	@echo "eqcheck: writing the reference of $(TOP)"
-	@cd $(EQCHECK_DIR) && $(GATESYN) ref --top $(TOP) -D IMF_ASAP7_MACROS=1 \
+	@echo "eqcheck: writing the reference of $(2)"
+	@cd $(1) && $(GATESYN) ref --top $(2) -D IMF_ASAP7_MACROS=1 \
 	  --ignore-assertions $(addprefix --lib ,$(SIGNOFF_MACRO_LIBS)) \
 	  --findings in/ref.findings -o in/ref.v -f $(RTL_LIST) > ref.log 2>&1 || \
-	  { tail -20 $(EQCHECK_DIR)/ref.log; echo "eqcheck: FAILED, no reference"; exit 1; }
-	@cd $(EQCHECK_DIR) && test -s in/ref.v && test -f in/ref.v.boxes || \
+	  { tail -20 $(1)/ref.log; echo "eqcheck: FAILED, no reference"; exit 1; }
+	@cd $(1) && test -s in/ref.v && test -f in/ref.v.boxes || \
 	  { echo "eqcheck: FAILED, the reference or its boxes are missing"; exit 1; }
-	@cd $(EQCHECK_DIR) && ! grep -q '^stop' in/ref.findings || \
+	@cd $(1) && ! grep -q '^stop' in/ref.findings || \
 	  { grep '^stop' in/ref.findings; echo "eqcheck: FAILED, the reference stopped"; exit 1; }
-	@cd $(EQCHECK_DIR) && grep -E '^(x|z|undriven|latch|full_case|parallel_case) ' \
+	@cd $(1) && grep -E '^(x|z|undriven|latch|full_case|parallel_case) ' \
 	  in/ref.findings | sed 's/^/eqcheck: reference finding, held to golden_x free: /' || true
-	@# Write the job from the real folder, since eqcheck refuses linked paths
-	@cd -P $(EQCHECK_DIR) && { \
+endef
+
+# Prove in/$(2).v in folder $(1) equal to in/ref.v, hinted by in/stages.
+# The job is written from the real folder, since eqcheck refuses linked paths.
+define eqcheck_prove
+	@cd -P $(1) && { \
 	  libs=; for lib in $(SIGNOFF_CELL_LIBS) $(SIGNOFF_MACRO_LIBS); do \
 	    libs="$$libs'$$(readlink -f $$lib)', "; done; \
 	  clocks=; for clock in $(EQCHECK_CLOCKS); do clocks="$$clocks'$$clock', "; done; \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/$(TOP).v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "  - ['in/$(2).v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(2)'"; \
+	  echo "verilog_design2_top: '$(2)'"; \
 	  echo "liberty_files: [$${libs%, }]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
@@ -86,13 +90,13 @@ equiv: signoff-netlist
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; \
 	} > job.yaml
-	@echo "eqcheck: proving $(TOP), budget $(EQCHECK_WALL) s, log in $(EQCHECK_DIR)/eqcheck.out"
-	@cd -P $(EQCHECK_DIR) && start=$$(date +%s); \
+	@echo "eqcheck: proving $(3), budget $(EQCHECK_WALL) s, log in $(1)/eqcheck.out"
+	@cd -P $(1) && start=$$(date +%s); \
 	  $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  grep -v 'the search is at work' eqcheck.out | tail -8 | sed 's/^/    /'; \
 	  case $$status in \
-	    0) echo "eqcheck: PASSED, $(TOP) is equivalent to the RTL, $$seconds s";; \
+	    0) echo "eqcheck: PASSED, $(3) is equivalent to the RTL, $$seconds s";; \
 	    1) echo "eqcheck: FAILED, not equivalent (exit 1), $$seconds s";; \
 	    2) echo "eqcheck: FAILED, no answer within the budget (exit 2), $$seconds s";; \
 	    3) echo "eqcheck: FAILED, the netlist was refused (exit 3)";; \
@@ -100,20 +104,42 @@ equiv: signoff-netlist
 	    *) echo "eqcheck: FAILED, the tool could not run (exit $$status)";; \
 	  esac; \
 	  test $$status -eq 0
+endef
 
-# Run one top-level test on the netlist, then a run from X that checks the
-# control outputs on every clock after each reset release
-gatesim: signoff-netlist check-tb
+# Prove the whole netlist equal to the RTL, with the macros compared at their pins
+equiv: signoff-netlist
+	$(call eqcheck_reference,$(EQCHECK_DIR),$(TOP))
+	$(call eqcheck_prove,$(EQCHECK_DIR),$(TOP),$(TOP))
+
+# Prove the routed netlist of the last layout of PNR_TOP equal to the RTL.
+# The inner stages of the synthesis that the layout started from are the hints.
+EQCHECK_ROUTED_DIR = $(BUILD)/eqcheck-routed/$(PNR_TOP)
+
+equiv-routed: synth-env check-rtl
+	@test -s $(PNR_RESULTS)/6_final.v || \
+	  { echo "eqcheck: FAILED, no routed netlist of $(PNR_TOP), run make pnr"; exit 1; }
+	@test -s $(PNR_SYNTH_DIR)/stages/hints.lec || \
+	  { echo "eqcheck: FAILED, no synthesis stages in $(PNR_SYNTH_DIR)"; exit 1; }
+	@rm -rf $(EQCHECK_ROUTED_DIR)
+	@mkdir -p $(EQCHECK_ROUTED_DIR)/in
+	@cp $(PNR_RESULTS)/6_final.v $(EQCHECK_ROUTED_DIR)/in/$(PNR_TOP).v
+	@cp -r $(PNR_SYNTH_DIR)/stages $(EQCHECK_ROUTED_DIR)/in/stages
+	$(call eqcheck_reference,$(EQCHECK_ROUTED_DIR),$(PNR_TOP))
+	$(call eqcheck_prove,$(EQCHECK_ROUTED_DIR),$(PNR_TOP),the routed netlist of $(PNR_TOP))
+
+# Run one top-level test on netlist $(2) in folder $(1), then a run from X
+# that checks the control outputs on every clock after each reset release
+define gatesim_runs
 	@for file in $(GATESIM_CELLS); do \
 	  test -f $$file || { echo "gatesim: FAILED, cell model $$file is missing"; exit 1; }; \
 	done
-	@mkdir -p $(GATESIM_DIR)
+	@mkdir -p $(1)
 	@status=0; for run in test xstart; do \
 	  if [ $$run = test ]; then name=$(GATESIM_TEST); extra=; \
 	  else name=$(GATESIM_XTEST); extra=$(GATESIM_XCHECK); fi; \
-	  log=$(GATESIM_DIR)/$$run.log; \
+	  log=$(1)/$$run.log; \
 	  echo "gatesim: $$run, test $$name seed $(GATESIM_SEED), log in $$log"; \
-	  timeout $(GATESIM_TIMEOUT) $(GATESIM_RUN) $$extra $(EQCHECK_NETLIST) \
+	  timeout $(GATESIM_TIMEOUT) $(GATESIM_RUN) --cache $(1)/cache $$extra $(2) \
 	    -f $(TB_LIST) --top $(TB_TOP) --seed $(GATESIM_SEED) \
 	    +TEST=$$name +SEED=$(GATESIM_SEED) > $$log 2>&1; rc=$$?; \
 	  grep -E '^(TEST|SCOREBOARD|XCHECK)' $$log | sed 's/^/    /'; \
@@ -129,3 +155,15 @@ gatesim: signoff-netlist check-tb
 	  echo "gatesim: $$run $$verdict"; \
 	  [ "$$verdict" = PASSED ] || status=1; \
 	done; exit $$status
+endef
+
+gatesim: signoff-netlist check-tb
+	$(call gatesim_runs,$(GATESIM_DIR),$(EQCHECK_NETLIST))
+
+# Run the same two tests on the routed netlist of the whole design
+gatesim-routed: check-tb
+	@test "$(PNR_TOP)" = "$(TOP)" || \
+	  { echo "gatesim: FAILED, the bench needs the whole design, not $(PNR_TOP)"; exit 1; }
+	@test -s $(PNR_RESULTS)/6_final.v || \
+	  { echo "gatesim: FAILED, no routed netlist of $(TOP), run make pnr"; exit 1; }
+	$(call gatesim_runs,$(BUILD)/gatesim-routed,$(PNR_RESULTS)/6_final.v)
