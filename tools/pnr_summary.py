@@ -176,6 +176,21 @@ def main():
         if value != 0:
             fail(f"{value} {label}")
 
+    # Read the electrical limits after routing
+    before = len(failures)
+    for key, label in (("finish__timing__drv__max_slew", "slew limit violations"),
+                       ("finish__timing__drv__max_cap", "capacitance limit violations"),
+                       ("finish__timing__drv__max_fanout", "fan-out limit violations")):
+        try:
+            value = read_json(final, key)
+        except Missing as error:
+            fail(str(error))
+            continue
+        if value != 0:
+            fail(f"{value} {label}")
+    if len(failures) == before:
+        print(f"pnr: {top}: no slew, capacitance or fan-out limit violated")
+
     # Read the slack of each corner
     worst = {}
     try:
