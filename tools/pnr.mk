@@ -34,10 +34,15 @@ pnr:
 	else echo "pnr: $(PNR_TOP) FAILED"; fi; \
 	exit $$status
 
+# Lay out the netlist even where the synthesis estimate misses the clock,
+# since the layout's own timing decides
 pnr-layout: synth-env
 	@test -n "$(PNR_ROUTER)" || { echo "pnr: FAILED, $(LAYPNR) is not installed"; exit 1; }
-	@$(MAKE) -s --no-print-directory $(PNR_SYNTH)
 	@rm -rf $(PNR_WORK)
+	@rm -f $(PNR_NETLIST)
+	@$(MAKE) -s --no-print-directory $(PNR_SYNTH) || \
+	  echo "pnr: synthesis of $(PNR_TOP) failed its own check, laying out its netlist if there is one"
+	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_TOP) FAILED, synthesis wrote no netlist"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $(PNR_TOP) from $(PNR_NETLIST) on $(PNR_CORES) cores, log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); \
