@@ -7,38 +7,155 @@ proof that fails, times out or ends undecided fails the target.
 
 Each proof has a harness (``*_fv.sv``) that instantiates one unit with free
 inputs and starts it in reset. The properties sit in a module of their own
-(``*_props.sv``). The bind file attaches the modules of the predistortion unit
-and the modulator to their units, so the formal tools read the same text as
-the simulator: ``formal/props.f`` compiles the property modules and the bind
-file into the top-level bench, and every simulation runs them as concurrent
-assertions. There the assumptions run as assertions too, and check that the
-rest of the design keeps the protocol that the proofs take for granted.
+(``*_props.sv``). ``formal/imf_props_bind.sv`` and the bind files it
+includes attach the property modules to their units, so the formal tools read
+the same text as the simulator. Each proof reads the bind file of its own unit
+only. ``formal/props.f`` compiles the property modules and the binds into the
+top-level bench, and every simulation runs them as concurrent assertions.
+There the assumptions run as assertions too, and check that the rest of the
+design keeps the protocol that the proofs take for granted.
 
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
 the units stay out of them.
 
+``make formal`` took 6 minutes 51 seconds on a shared machine, most of it in
+``imf_mash_inv`` (279 s) and ``imf_regs_apb`` (56 s). The other five proofs
+took 3 to 32 s each.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 20 40
+   :widths: 16 13 17 28 26
 
    * - Proof
      - Unit
-     - Kind
+     - Method and depth
      - Properties
+     - Assumptions
    * - ``imf_regs_apb``
      - ``imf_regs``
      - bounded, 16 clocks
      - APB slave: wait state, register accesses in two clocks, error only
        with ready, read data zero outside a read, quiet in reset
+     - APB requester rules, table answer only with a request
+   * - ``imf_regs_commit``
+     - ``imf_regs``
+     - k-induction of depth 3, unbounded
+     - active profiles, frame settings and table roles change only at the
+       apply edge, all of them there, shadow copy frozen while pending
+     - APB requester rules, apply only while pending
+   * - ``imf_regs_fetch``
+     - ``imf_regs_tab``
+     - k-induction of depth 8, unbounded
+     - every fetch answered once, four clocks after it is first seen, with
+       the entry and phase code of the side asked for
+     - the sequencer's request rules
    * - ``imf_pd_banks``
      - ``imf_pd``
      - k-induction of depth 12, unbounded
      - bank RAM ownership, bank select and pending swaps, swap deadline,
        bus answer
+     - strobe, record and bus request rules
+   * - ``imf_pd_swaps``
+     - ``imf_pd``
+     - k-induction of depth 12, unbounded
+     - every accepted swap request applied once, at its chirp start or
+       outside a frame, merged requests flagged
+     - strobe, bus request rules
+   * - ``imf_cal_progress``
+     - ``imf_cal``
+     - k-induction of depth 4, unbounded
+     - after the K-th ramp end, the waiting for the delayed end, the two
+       divisions, the root and the decision each end within their clocks
+     - none
    * - ``imf_mash_inv``
      - ``imf_mash``
      - k-induction of depth 8, unbounded
      - stage sums and carries, noise term, invariant of unclamped moduli
+     - strobe
+
+Commit
+------
+
+Properties of ``imf_regs``, after the *Configuration and commit* section of
+the interface specification and the *Commit* section of the register file
+note. The harness drives every input of the unit, constrained only by the
+assumptions below. The active copies
+are the ``ACTIVE`` profile words, ``frame_cfg_o`` (which holds the frame
+settings and ``CAL_ADVANCE``) and the role bit of the chirp and phase-code RAM
+pairs, read from ``imf_regs_tab``. Each property compares a clock with the one
+before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CommitActiveHeld_A``
+     - without ``commit_apply_i`` in the previous clock, no active profile
+       word, frame setting or table role changes
+   * - ``CommitAllCopied_A``
+     - after an apply, every active profile word equals its shadow word,
+       ``frame_cfg_o`` equals the shadow frame settings as they run (a
+       ``last`` below ``first`` replaced by ``first``, zero loops by 1), and
+       the table roles have swapped, all at that one edge
+   * - ``CommitShadowFrozen_A``
+     - while a commit is pending, no shadow profile word or frame setting
+       changes
+   * - ``CommitTablesFrozen_A``
+     - while a commit is pending, no chirp or phase-code RAM is written
+   * - ``CommitActiveTableKept_A``
+     - the RAM that holds an active table is never written
+   * - ``CommitTabReqLemma_A`` to ``CommitTabWriteLemma_A``
+     - lemmas on the bus state machine and the table request, so that the
+       induction closes
+
+Together these say that the configuration that runs after an apply is the
+one that was written before the commit, and that it arrives in one clock.
+
+Assumed: the APB requester keeps ``penable_i`` only with ``psel_i``, holds
+address, direction, data and strobes from the setup clock until
+``pready_o`` and drops ``penable_i`` after it, and the sequencer raises
+``commit_apply_i`` only while the commit is pending (``ApplyWhilePending_A``
+in the unit checks that in simulation). The fetch port is free.
+
+Table fetch
+-----------
+
+Properties of ``imf_regs_tab``, after the *Table RAMs and the fetch* section
+of the register file note. The harness drives the fetch port, the commit
+apply and the bus port of the unit with free inputs. The property module
+keeps its own copy of the table roles, toggled by every ``commit_apply_i``,
+and follows one request from the clock in which it is first seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``FetchAckOnce_A``, ``FetchAgeInRange_A``
+     - ``ack`` is high exactly in the fourth clock after the clock that first
+       sees a request, and in no other clock
+   * - ``FetchEntryRead_A``
+     - in that first clock the RAM of the side asked for (``fetch_shadow_i``
+       against the roles) is read at ``fetch_idx_i``, with no write
+   * - ``FetchPcodeRead_A``
+     - two clocks later the phase-code RAM of the same pair is read at the
+       entry's ``pcode``, with no write
+   * - ``FetchAnswerData_A``
+     - the answer carries the entry and the phase code that those two reads
+       returned
+   * - ``FetchRoleTracked_A``
+     - the unit's role bit equals the copy kept from the commits
+
+Assumed, as the sequencer guarantees: the request stays high and
+``fetch_idx_i`` and ``fetch_shadow_i`` stay unchanged until ``ack``, and the
+request is low in the clock after ``ack``. The commit apply and every bus
+input are free, so a commit during a fetch and bus requests in every clock are
+covered. The RAMs stay in the model, and the data properties compare the
+answer with the words that the RAM ports returned, so they rest on the
+one-clock read latency of ``imf_ram_sp``.
 
 Table banks
 -----------
@@ -66,7 +183,8 @@ predistortion read from the unit's own read request.
    * - ``SelTogglesFromPending_A``
      - ``sel[p]`` toggles only when ``pend[p]`` was set
    * - ``ApplyClearsPending_A``
-     - a toggle clears ``pend[p]``, unless a new request came in that clock
+     - a toggle clears ``pend[p]``, unless a request for p was taken in that
+       clock or in the 5 clocks before it, which can still be undecided
    * - ``PendingNotLost_A``
      - ``pend[p]`` clears only with a toggle
    * - ``PendingOnRequest_A``
@@ -98,6 +216,126 @@ and the ``swap_done`` and ``bus_touch`` pulses. ``OneSwapPerChirp_A`` follows
 from ``SwapAtChirpStart_A``, because a record holds ``chirp_start`` for one
 slot 0 only; it stays as a check of its own. The deadline holds only while no
 lead frame runs; inside a frame no bound is proved.
+
+Swap requests
+-------------
+
+Properties of ``imf_pd``, after the *Tables and banks* section of the
+interface specification and the *Swaps* section of the predistortion note.
+They look at the unit from its ports only. A request is accepted when the
+engine raises ``cal_i.swap_req``, or when a bus swap is answered without error
+(it was taken in the clock before the answer). A swap is applied when
+``cal_o.sel[p]`` toggles. The property module counts per profile the swaps
+owed, that is accepted and not yet applied, and the point from which each one
+is due:
+
+* a calibration request from the clock after it is taken,
+* a bus request from its second slot 0 after the clock that took it, which
+  decides it.
+
+A due swap must be applied at the next slot 0 of a record with
+``chirp_start`` inside a lead frame, and in the first clock whose record is
+outside a lead frame. A bus request is also due at its deciding slot 0 when
+that record is outside a frame. Every check looks one clock back, at the
+requests taken and the swaps applied in the previous clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``SwapOnlyWhenOwed_A``
+     - ``sel[p]`` toggles only while a swap of p is owed, so no request is
+       applied twice and no swap happens without a request
+   * - ``SwapDueApplied_A``
+     - a due swap is applied at the point named above, so no request is lost
+   * - ``SwapPendIsOwed_A``
+     - ``pend[p]`` is set exactly while a swap of p is owed
+   * - ``SwapMergeFlagged_A``
+     - ``flag_coll_o`` pulses exactly for a request that meets an owed swap
+       of its profile that is not applied in the same clock
+   * - ``SwapReadyLemma_A`` to ``SwapModelLemma_A``
+     - lemmas that tie the aging and ready bits of the unit to the count, so
+       that the induction closes
+
+Assumed: the strobe is high one clock in three, and a bus request stays
+unchanged until its answer and drops in the clock after it. Records, profiles
+and every calibration input are free, so records may change in any clock.
+
+Not proved: that a swap is never applied earlier than its due point. The
+lemmas bound the unit's ready bits from one side only, because of the case
+below.
+
+A bus request counts as accepted in the clock in which the unit takes it,
+two clocks before its APB write completes. The specification places the
+request in the PFD cycle of that completion. Two consequences lie outside the
+proof, and both are faults of the design against the specification:
+
+* A bus swap of profile p that the unit takes in the slot 0 clock in which it
+  applies an earlier swap of p, while an older bus request of p is decided in
+  that same clock, is marked ready at once, because the ``decided`` term of
+  ``ready_d`` is not masked by the apply. Outside a frame the new swap then
+  applies in the next clock, before its own bus write completes and before
+  its deciding slot 0. A property that forbids this (a swap applies only once
+  it is due) fails in a bounded run of 20 clocks.
+* A bus swap taken while an earlier swap of p is pending merges with it at
+  once. When the pending swap applies between the take and the completion of
+  the write, the new request is lost, although its write completes after the
+  apply. This is the ``swap_near_start`` fault of the verification notes.
+  With acceptance moved to the completing clock, the proof fails on the first
+  case before it reaches this one.
+
+Calibration pass end
+--------------------
+
+Properties of ``imf_cal``, after the *Pass* section of the interface
+specification and the *Pass and update sequence* section of the predistortion
+note. Once the engine has taken the end of the K-th ramp of a pass, it runs
+through these states, and each must end within a fixed number of clocks. The
+property module counts the clocks spent in the current state, from 0 in its
+first clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CalWaitEndBound_A``, ``CalWaitEndLine_A``
+     - the wait for the delayed ramp end lasts at most 27 clocks
+       (``MonPipeLat``), and the end event sits in the event line at the
+       place that the wait has reached
+   * - ``CalDivideBound_A``, ``CalDivideSteps_A``, ``CalDivideRange_A``
+     - the divisions end after at most 48 clocks in the division state, and
+       a divider still running from an ended pass finishes sooner
+   * - ``CalRootBound_A``, ``CalRootSteps_A``
+     - the root ends after 24 clocks in the root state, with its done pulse
+       in the last one
+   * - ``CalDecideOnce_A``
+     - the decision takes one clock
+
+The harness drives every input of the engine freely, the monitor output and
+the predistortion answers included. The accumulator RAM of ``imf_cal_acc``
+stays in the model. No assumption is needed, because each bound holds
+whatever the inputs do. A pass that a ``CAL_CTRL`` write, a commit or a swap
+ends leaves these states, and the bounds still hold.
+
+Not proved: the drain of the accumulator pipeline before the division and
+the update itself. The drain waits until no counted sample is in the
+pipeline, which depends on the monitor handing over no counted sample after
+the end of the K-th ramp. The update is bounded by 900 clocks in the
+specification, plus one clock for every bus access to a bank RAM during it.
+A separate check of ``imf_cal_upd`` alone, with grants refused only in the
+two predistortion slots of each PFD cycle and no bus access, gave no answer:
+a bounded run to 905 clocks was stopped after 7 minutes at clock 901, and a
+PDR run was stopped after 15 minutes. The update bound is therefore neither
+proved nor part of ``make formal``.
+From the note, the sum of the proved bounds, the drain and the update gives
+the time from the K-th ramp end to the result: 27 + 16 + 49 + 25 + 1 clocks
+to the decision, where a discarded, diverged or frozen pass reports, with the
+16 clocks of the drain taken from the note and not proved, and the update on
+top of that before an updated pass reports.
 
 Modulator
 ---------
@@ -205,3 +443,35 @@ that property taken out of the copy.
      - ``NoiseRange_A``
    * - integer part of the next sample in the sum
      - ``Invariant_A``
+   * - fetch side taken again in the phase-code clock instead of latched
+     - ``FetchPcodeRead_A``
+   * - fetch answer one clock late
+     - ``FetchAckOnce_A``
+   * - fetch reads the other side of the one asked for
+     - ``FetchEntryRead_A``
+   * - answer phase code taken from the other RAM pair
+     - ``FetchAnswerData_A``
+   * - a merged request not flagged when it meets the apply clock
+     - ``SwapMergeFlagged_A``
+   * - an apply clears ``pend`` after the request of the same clock is added
+     - ``SwapPendIsOwed_A``
+   * - a calibration request does not set ``ready``
+     - ``SwapReadyLemma_A``, and ``SwapDueApplied_A`` without the lemmas
+   * - a new request toggles ``sel`` at once
+     - ``SwapOnlyWhenOwed_A``
+   * - table roles kept when the apply meets a running fetch
+     - ``CommitAllCopied_A``
+   * - frame settings copied in every pending clock
+     - ``CommitActiveHeld_A``
+   * - profile writes taken while a commit is pending
+     - ``CommitShadowFrozen_A``
+   * - chirp table writes not counted as shadow writes
+     - ``CommitTabWriteLemma_A``
+   * - bus table write granted to the active RAM
+     - ``CommitActiveTableKept_A``
+   * - event line of the engine one entry longer
+     - ``CalWaitEndBound_A``
+   * - divider runs one step more
+     - ``CalDivideRange_A``
+   * - square root runs one step more
+     - ``CalRootSteps_A``
