@@ -70,6 +70,8 @@ module imf_apb_props
   assume property (@(posedge clk_i)
       !rst_ni || !(setup_q || hold_q) || (psel_i && penable_i && pwrite_i == pwrite_q && paddr_i == paddr_q &&
                   pwdata_i == pwdata_q && pstrb_i == pstrb_q));
+  AccessAfterSetup_M :
+  assume property (@(posedge clk_i) !rst_ni || !(psel_i && penable_i) || setup_q || hold_q);
   EnableDropsAfterReady_M :
   assume property (@(posedge clk_i) !rst_ni || !done_q || !penable_i);
   TableAckOnRequest_M :

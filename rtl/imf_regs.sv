@@ -201,6 +201,7 @@ module imf_regs
   logic                                                          pslverr_d;
 
   // Decode
+  logic           [   ApbAddrW-1:0]                              setup_addr_q;
   logic           [   ApbAddrW-1:0]                              addr;
   acc_e                                                          dec_kind;
   logic                                                          dec_ro;
@@ -251,11 +252,23 @@ module imf_regs
 
   assign access = psel_i && penable_i;
   assign start = access && (apb_state_q == ApbIdle);
-  assign addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign addr = setup_addr_q;
   assign full_strb = &pstrb_i;
 
   assign dec_prof = addr[5+:ProfileW];
   assign dec_prof_word = addr[2+:ProfWordW];
+
+  // Hold the setup address
+  // Every access follows its setup clock with the same address, so the decode
+  // runs from a register and the input delay of paddr_i stays out of the
+  // read data mux.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_addr_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      setup_addr_q <= {paddr_i[ApbAddrW-1:2], 2'b00};
+    end
+  end
 
   // Decode the address
   always_comb begin
@@ -645,6 +658,7 @@ module imf_regs
   `IMF_ASSERT(ApbErrWithReady_A, pslverr_o |-> pready_o)
   `IMF_ASSERT(ApbStable_A, access && !pready_o |=> access && $stable(paddr_i) && $stable(pwrite_i)
                            && $stable(pwdata_i) && $stable(pstrb_i))
+  `IMF_ASSERT(ApbSetupFirst_A, access |-> $past(psel_i) && addr == {paddr_i[ApbAddrW-1:2], 2'b00})
   `IMF_ASSERT(ApbReadDataZero_A, !(pready_o && !pwrite_i) |-> prdata_o == '0)
   `IMF_ASSERT_KNOWN(ApbReadyKnown_A, pready_o)
 
