@@ -554,8 +554,13 @@ module imf_cal
     endcase
 
     // Leave the pass on disable, retarget or commit
+    // A start decided in the same clock is dropped too, because nothing would
+    // watch the update that it begins.
     if (!cal_cfg_i.en) begin
       state_d    = StOff;
+      div_start  = 1'b0;
+      root_start = 1'b0;
+      upd_start  = 1'b0;
       upd_abort  = upd_busy;
       swap_req_d = 1'b0;
       publish    = 1'b0;
@@ -563,6 +568,9 @@ module imf_cal
     end else if (restart) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
+      div_start    = 1'b0;
+      root_start   = 1'b0;
+      upd_start    = 1'b0;
       upd_abort    = upd_busy;
       swap_req_d   = 1'b0;
       prev_valid_d = 1'b0;
@@ -679,6 +687,7 @@ module imf_cal
   `IMF_ASSERT(RootAfterDivide, root_start |-> !square_busy && !mean_busy)
   `IMF_ASSERT(NoBinDuringUpdate, upd_busy |-> !acc_busy || !counted_q)
   `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)
+  `IMF_ASSERT(UpdateStartsWatched, upd_start |-> state_d == StUpdate)
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
