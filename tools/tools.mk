@@ -120,16 +120,14 @@ test:
 # Coverage
 COV_DIR := $(BUILD)/coverage
 COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
-# The bench's test dispatch becomes one coroutine of about 160,000 lines,
-# which the C++ compiler takes over 20 minutes to optimize, so the coverage
-# build compiles without optimization and in many small files over every core.
+# The bench is split into many small C++ files, compiled over every core, and
+# the file that holds the test dispatch is compiled without optimization.
 COV_JOBS ?= $(NPROC)
-COV_OPT ?= -O0
 COV_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line \
   --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style -j $(COV_JOBS) --build-jobs $(COV_JOBS) --output-split 20000 \
-  --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=$(COV_OPT) \
-  -MAKEFLAGS OPT_SLOW=$(COV_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_OPT) \
+  --output-split-cfuncs 2000 -MAKEFLAGS -f \
+  -MAKEFLAGS $(IMF_ROOT)/tools/coverage_objs.mk \
   -Mdir $(COV_DIR)/obj --top-module $(TB_TOP) -f $(RTL_LIST_REF) \
   -f $(PROPS_LIST_REF) -f $(TB_LIST_REF)
 COV_RUN := $(COV_BIN) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
