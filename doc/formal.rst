@@ -58,8 +58,9 @@ took 3 to 32 s each.
    * - ``imf_pd_swaps``
      - ``imf_pd``
      - k-induction of depth 12, unbounded
-     - every accepted swap request applied once, at its chirp start or
-       outside a frame, merged requests flagged
+     - every accepted swap request applied exactly once, in the clock the
+       specification names, ``pend`` equal to the swaps owed, merged requests
+       flagged
      - strobe, bus request rules
    * - ``imf_cal_progress``
      - ``imf_cal``
@@ -222,24 +223,29 @@ lead frame runs; inside a frame no bound is proved.
 Swap requests
 -------------
 
-Properties of ``imf_pd``, after the *Tables and banks* section of the
-interface specification and the *Swaps* section of the predistortion note.
-They look at the unit from its ports only. A request is accepted when the
-engine raises ``cal_i.swap_req``, or when a bus swap is answered without error
-(it was taken in the clock before the answer). A swap is applied when
-``cal_o.sel[p]`` toggles. The property module counts per profile the swaps
-owed, that is accepted and not yet applied, and the point from which each one
-is due:
+Properties of ``imf_pd``, after the *Tables and banks* and *Concurrent
+requests* sections of the interface specification and the *Swaps* section of
+the predistortion note. They look at the unit from its ports only. A swap is
+applied when ``cal_o.sel[p]`` toggles. The property module keeps, per
+profile, the swap owed (accepted and not yet applied) and the bus request in
+flight (taken by the unit, its write not yet complete).
 
-* a calibration request from the clock after it is taken,
-* a bus request from its first slot 0 after the clock that took it, which
-  decides it against the lead record there.
+A request is accepted where the specification places it:
 
-A due swap must be applied at the next slot 0 of a lead record with
-``chirp_start`` inside a lead frame, and in the first clock whose lead record
-is outside a frame. A bus request is also due at its deciding slot 0 when
-that lead record is outside a frame. Every check looks one clock back, at the
-requests taken and the swaps applied in the previous clock.
+* a calibration request in the clock in which the engine raises
+  ``cal_i.swap_req``,
+* a bus request at the edge at which its APB write completes. That edge comes
+  two clocks after the unit takes the request, which is the clock before an
+  answer without error, so it always lies in the PFD cycle after the one of
+  the take. The request belongs to that cycle and lands in its slot 0, where
+  the swaps of the cycle are decided.
+
+In the slot 0 clock of a lead record inside a frame with ``chirp_start``, the
+owed swap is due and a request that lands there stays owed for the next
+chirp. In any clock whose lead record is outside a frame, the owed swap and a
+request landing there are both due. A calibration request joins the owed swap
+after the clock that took it. Every check looks one clock back, at the
+requests and swaps of the previous clock.
 
 .. list-table::
    :header-rows: 1
@@ -247,47 +253,62 @@ requests taken and the swaps applied in the previous clock.
 
    * - Property
      - Statement
-   * - ``SwapOnlyWhenOwed_A``
-     - ``sel[p]`` toggles only while a swap of p is owed, so no request is
-       applied twice and no swap happens without a request
+   * - ``SwapOnlyWhenDue_A``
+     - ``sel[p]`` toggles only in a clock in which a swap of p is due, so no
+       request is applied twice or early, and no swap happens without a
+       request
    * - ``SwapDueApplied_A``
-     - a due swap is applied at the point named above, so no request is lost
+     - a due swap is applied in that clock, so no request is lost or late
    * - ``SwapPendIsOwed_A``
-     - ``pend[p]`` is set exactly while a swap of p is owed
+     - ``pend[p]`` is set exactly while a swap of p is owed or a bus request
+       of p is in flight
    * - ``SwapMergeFlagged_A``
-     - ``flag_coll_o`` pulses exactly for a request that meets an owed swap
-       of its profile that is not applied in the same clock
-   * - ``SwapReadyLemma_A`` to ``SwapModelLemma_A``
-     - lemmas that tie the aging and ready bits of the unit to the count, so
-       that the induction closes
+     - ``flag_coll_o`` pulses exactly when two requests of one profile are
+       bound to be applied by one toggle. That is a request landing on, or a
+       calibration request meeting, an owed swap that is not applied in that
+       clock, a landing request and a calibration request that both wait, and
+       outside a frame an owed swap and a landing request applied together
+   * - ``SwapReadyLemma_A`` to ``SwapFreshLemma_A``
+     - lemmas that tie the ready and aging bits of the unit to the owed swap
+       and the request in flight, so that the induction closes
+
+The two first properties together say that ``sel[p]`` toggles in exactly the
+clocks the specification names, so every accepted request is applied exactly
+once. The proof is a k-induction of depth 12 and is unbounded. The broken
+copies for these properties were run bounded to 24 clocks.
 
 Assumed: the strobe is high one clock in three, and a bus request stays
 unchanged until its answer and drops in the clock after it. Lead records,
 profiles and every calibration input are free, so lead records may change in
-any clock.
+any clock. The model relies on the specification for the two clocks from the
+take to the completing edge, which ``imf_regs`` keeps and does not check here.
 
-Not proved: that a swap is never applied earlier than its due point. The
-lemmas bound the unit's ready bits from one side only, because of the case
-below.
+Three readings of the specification are built into the model, and you should
+know them when you read a result:
 
-A bus request counts as accepted in the clock in which the unit takes it,
-two clocks before its APB write completes. The specification places the
-request in the PFD cycle of that completion. Two consequences lie outside the
-proof, and both are faults of the design against the specification:
+* A bus request whose write completes at the second or third edge of a cycle
+  outside a frame is applied at the second edge, one clock before or at its
+  completion. The specification places the request in that cycle and applies
+  the cycle's requests together, and a ``PD_STATUS`` read can start only
+  after the write has completed.
+* ``pend[p]`` rises in the clock after the take, two clocks before the
+  request is accepted. Only the calibration engine can see it then, because
+  the bus is still busy with the swap write.
+* A calibration request taken in the slot 0 clock of the first cycle after a
+  frame meets the frame-end swap at its apply edge. It does not merge with it
+  and applies one clock later as a swap of its own, as at a chirp start.
 
-* A bus swap of profile p that the unit takes in the slot 0 clock in which it
-  applies an earlier swap of p, while an older bus request of p is decided in
-  that same clock, is marked ready at once, because the ``decided`` term of
-  ``ready_d`` is not masked by the apply. Outside a frame the new swap then
-  applies in the next clock, before its own bus write completes and before
-  its deciding slot 0. A property that forbids this (a swap applies only once
-  it is due) fails in a bounded run of 20 clocks.
-* A bus swap taken while an earlier swap of p is pending merges with it at
-  once. When the pending swap applies between the take and the completion of
-  the write, the new request is lost, although its write completes after the
-  apply. This is the ``swap_near_start`` fault of the verification notes.
-  With acceptance moved to the completing clock, the proof fails on the first
-  case before it reaches this one.
+Earlier versions of these properties counted a bus request as accepted in the
+clock that took it and kept one owed bit per profile. A request taken one or
+two clocks before a chirp-start apply then merged with the swap applied
+there, so ``SwapPendIsOwed_A`` expected ``pend`` to clear and
+``SwapMergeFlagged_A`` expected a collision. The specification instead keeps
+such a request, whose write completes in cycle L or later, pending for the
+next chirp without a collision. The properties were restated at the
+specification's acceptance point. The request in flight is now counted apart
+from the owed swap, ``SwapOnlyWhenOwed_A`` became ``SwapOnlyWhenDue_A``,
+which also forbids an early toggle, and the lemmas follow the new model. No
+assumption was added, and the design was not changed for the proof.
 
 Calibration pass end
 --------------------
@@ -454,14 +475,25 @@ that property taken out of the copy.
      - ``FetchEntryRead_A``
    * - answer phase code taken from the other RAM pair
      - ``FetchAnswerData_A``
-   * - a merged request not flagged when it meets the apply clock
+   * - a chirp-start apply also takes the request that lands there
+     - ``SwapOnlyWhenDue_A``
+   * - ``ready`` kept after an apply, collisions unchanged
+     - ``SwapOnlyWhenDue_A``, with the lemmas and ``SwapPendIsOwed_A`` taken
+       out
+   * - an apply does not clear ``ready``
+     - ``SwapReadyLemma_A``, ``SwapPendIsOwed_A``, and ``SwapMergeFlagged_A``
+       without them
+   * - a landing request and a calibration request that both wait not flagged
      - ``SwapMergeFlagged_A``
-   * - an apply clears ``pend`` after the request of the same clock is added
-     - ``SwapPendIsOwed_A``
    * - a calibration request does not set ``ready``
-     - ``SwapReadyLemma_A``, and ``SwapDueApplied_A`` without the lemmas
-   * - a new request toggles ``sel`` at once
-     - ``SwapOnlyWhenOwed_A``
+     - ``SwapReadyLemma_A``, ``SwapPendIsOwed_A``, and ``SwapDueApplied_A``
+       without them
+   * - a request landing outside a frame also set ``ready``
+     - ``SwapReadyLemma_A``, ``SwapPendIsOwed_A``, and ``SwapMergeFlagged_A``
+       without them
+   * - a request in flight not cleared at its slot 0
+     - ``SwapFlightLemma_A``, ``SwapRecentLemma_A``, and ``SwapPendIsOwed_A``
+       without the lemmas
    * - table roles kept when the apply meets a running fetch
      - ``CommitAllCopied_A``
    * - frame settings copied in every pending clock

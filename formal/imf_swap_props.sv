@@ -18,41 +18,38 @@ module imf_swap_props
     input logic        [NumProfiles-1:0] ready_q
 );
 
-  // Age of a bus request in slot 0 clocks after the clock that took it
-  // The first slot 0 from the clock after the take decides it, against the
-  // lead record there, and from then on it counts as decided.
-  localparam int unsigned AgeW = 2;
-  localparam logic [AgeW-1:0] AgeNone = 2'd0;
-  localparam logic [AgeW-1:0] AgeDecide = 2'd1;
-  localparam logic [AgeW-1:0] AgeDecided = 2'd2;
-
   typedef logic [NumProfiles-1:0] mask_t;
 
-  logic                                    run_q;
-  logic                                    run2_q;
-  logic                                    stb1_q;
-  logic                                    stb2_q;
-  logic                                    last_slot0;
-  logic                                    lead_in_frame_q;
-  logic                                    lead_chirp_start_q;
-  imf_pd_req_t                             bus_req_q;
-  logic                                    ack_q;
-  mask_t                                   sel_q;
-  mask_t                                   cal_take_q;
-  mask_t                                   cal_take;
-  mask_t                                   bus_take;
-  mask_t                                   taken;
-  mask_t                                   applied;
-  mask_t                                   owed_q;
-  mask_t                                   owed_d;
-  mask_t                                   cal_due_q;
-  mask_t                                   cal_due_d;
-  logic        [NumProfiles-1:0][AgeW-1:0] age_q;
-  logic        [NumProfiles-1:0][AgeW-1:0] age_d;
-  mask_t                                   must_apply;
+  logic run_q;
+  logic run2_q;
+  logic stb1_q;
+  logic stb2_q;
+  logic last_slot0;
+  logic last_in_frame;
+  logic last_chirp_start;
+  logic lead_in_frame_q;
+  logic lead_chirp_start_q;
+  imf_pd_req_t bus_req_q;
+  logic ack_q;
+  mask_t sel_q;
+  mask_t cal_take_q;
+  mask_t cal_take;
+  mask_t bus_take;
+  mask_t applied;
+  mask_t landing;
+  mask_t due_owed;
+  mask_t due_landing;
+  mask_t must_apply;
+  mask_t merged;
+  mask_t flight_q;
+  mask_t flight_d;
+  mask_t owed_q;
+  mask_t owed_d;
 
   // Every check looks at the previous clock, whose requests and swaps are now visible
-  assign last_slot0 = stb2_q;
+  assign last_slot0       = stb2_q;
+  assign last_in_frame    = lead_in_frame_q;
+  assign last_chirp_start = lead_chirp_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,7 +78,9 @@ module imf_swap_props
   end
 
   // Requests taken and swaps applied in the previous clock
-  // A bus swap is taken in the clock before its answer without error.
+  // A bus swap is taken in the clock before its answer without error. Its
+  // write completes two clocks after the take, in the PFD cycle that follows
+  // the clock that took it, so it lands in the first slot 0 after the take.
   always_comb begin
     cal_take = '0;
     if (cal_i.swap_req) begin
@@ -91,39 +90,35 @@ module imf_swap_props
     if (bus_rsp_o.ack && !bus_rsp_o.err && bus_req_i.op == PdOpSwap) begin
       bus_take = bus_req_i.swap_mask;
     end
-    taken   = cal_take_q | bus_take;
     applied = cal_o.sel ^ sel_q;
+    landing = last_slot0 ? flight_q : '0;
   end
 
-  // Count the swaps owed and the point from which each one is due
+  // Decide what was due in the previous clock and what stays owed
+  // Inside a frame the owed swap is due at a chirp start and a request landing
+  // there waits. Outside a frame both are due at once. A calibration request
+  // joins the owed swap after the clock that took it.
   always_comb begin
-    owed_d    = (owed_q & ~applied) | taken;
-    cal_due_d = (cal_due_q & ~applied) | cal_take_q;
-    for (int p = 0; p < NumProfiles; p++) begin
-      age_d[p] = applied[p] ? AgeNone : age_q[p];
-      if (last_slot0 && age_d[p] != AgeNone && age_d[p] != AgeDecided) begin
-        age_d[p] = age_d[p] + AgeW'(1);
-      end
-      if (bus_take[p] && age_d[p] == AgeNone) begin
-        age_d[p] = AgeW'(1);
-      end
+    due_owed = (!last_in_frame || (last_slot0 && last_chirp_start)) ? owed_q : '0;
+    due_landing = !last_in_frame ? landing : '0;
+    must_apply = due_owed | due_landing;
 
-      must_apply[p] = owed_q[p] && (lead_in_frame_q ?
-          (last_slot0 && lead_chirp_start_q && (cal_due_q[p] || age_q[p] == AgeDecided)) :
-          (cal_due_q[p] || age_q[p] == AgeDecided ||
-           (last_slot0 && age_q[p] == AgeDecide)));
-    end
+    owed_d = (owed_q & ~due_owed) | (landing & ~due_landing) | cal_take_q;
+    flight_d = (flight_q & ~landing) | bus_take;
+
+    merged = ((owed_q & ~due_owed) & (landing | cal_take_q))
+           | (landing & ~due_landing & cal_take_q)
+           | (due_owed & due_landing)
+           | (flight_q & ~landing & bus_take);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q    <= '0;
-      cal_due_q <= '0;
-      age_q     <= '0;
+      owed_q   <= '0;
+      flight_q <= '0;
     end else begin
-      owed_q    <= owed_d;
-      cal_due_q <= cal_due_d;
-      age_q     <= age_d;
+      owed_q   <= owed_d;
+      flight_q <= flight_d;
     end
   end
 
@@ -140,40 +135,31 @@ module imf_swap_props
   SwapBusReqDrops_M :
   assume property (@(posedge clk_i) !rst_ni || !ack_q || !bus_req_i.req);
 
-  // Every accepted request is applied once, merged requests are reported
+  // Every accepted request is applied once, at its point, merges are reported
   for (genvar p = 0; p < NumProfiles; p++) begin : g_prof
-    SwapOnlyWhenOwed_A :
-    assert property (@(posedge clk_i) !rst_ni || !run_q || !applied[p] || owed_q[p]);
+    SwapOnlyWhenDue_A :
+    assert property (@(posedge clk_i) !rst_ni || !run_q || !applied[p] || must_apply[p]);
     SwapDueApplied_A :
     assert property (@(posedge clk_i) !rst_ni || !run_q || !must_apply[p] || applied[p]);
     SwapPendIsOwed_A :
-    assert property (@(posedge clk_i) !rst_ni || !run_q || cal_o.pend[p] == owed_d[p]);
-  end
-
-  // Tie the aging and ready bits of the unit to the model, so that the induction closes
-  // A request may be ready earlier than the model says, so readiness is bounded from one side.
-  for (genvar p = 0; p < NumProfiles; p++) begin : g_lemma
-    SwapReadyLemma_A :
     assert property (@(posedge clk_i)
-        !rst_ni || !run_q || !(cal_due_d[p] || age_d[p] == AgeDecided) || ready_q[p]);
-    SwapAgingLemma_A :
-    assert property (@(posedge clk_i)
-        !rst_ni || !run_q || !(fresh_q[p] || recent_q[p]) || age_d[p] != AgeNone);
-    SwapRecentLemma_A :
-    assert property (@(posedge clk_i) !rst_ni || !run_q || !recent_q[p] || stb1_q);
-    SwapYoungLemma_A :
-    assert property (@(posedge clk_i)
-        !rst_ni || !run_q || age_d[p] != AgeDecide || fresh_q[p] || recent_q[p]);
-    SwapDecideLemma_A :
-    assert property (@(posedge clk_i)
-        !rst_ni || !run_q || age_d[p] != AgeDecide || !stb1_q || recent_q[p]);
-    SwapModelLemma_A :
-    assert property (@(posedge clk_i)
-        !rst_ni || !(cal_due_q[p] || age_q[p] != AgeNone) || owed_q[p]);
+        !rst_ni || !run_q || cal_o.pend[p] == (owed_d[p] || flight_d[p]));
   end
 
   SwapMergeFlagged_A :
-  assert property (@(posedge clk_i)
-      !rst_ni || !run_q || flag_coll_o == |(taken & owed_q & ~applied));
+  assert property (@(posedge clk_i) !rst_ni || !run_q || flag_coll_o == |merged);
+
+  // Tie the aging and ready bits of the unit to the model, so that the induction closes
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_lemma
+    SwapReadyLemma_A :
+    assert property (@(posedge clk_i) !rst_ni || !run_q || ready_q[p] == owed_d[p]);
+    SwapFlightLemma_A :
+    assert property (@(posedge clk_i)
+        !rst_ni || !run_q || (fresh_q[p] || recent_q[p]) == flight_d[p]);
+    SwapRecentLemma_A :
+    assert property (@(posedge clk_i) !rst_ni || !run_q || !recent_q[p] || stb1_q);
+    SwapFreshLemma_A :
+    assert property (@(posedge clk_i) !rst_ni || !run_q || !fresh_q[p] || !stb1_q);
+  end
 
 endmodule
