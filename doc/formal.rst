@@ -228,7 +228,7 @@ requests* sections of the interface specification and the *Swaps* section of
 the predistortion note. They look at the unit from its ports only. A swap is
 applied when ``cal_o.sel[p]`` toggles. The property module keeps, per
 profile, the swap owed (accepted and not yet applied) and the bus request in
-flight (taken by the unit, its write not yet complete).
+flight (taken by the unit and not yet landed in the slot 0 of its cycle).
 
 A request is accepted where the specification places it:
 
