@@ -154,7 +154,7 @@ formal:
 	@test -n "$(SBY_FILES)" || { echo "formal: no .sby file in formal/"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
 	$(PYTHON) $(IMF_ROOT)/scripts/run_formal.py --sby '$(SBY)' \
-	  --out $(FORMAL_DIR) $(SBY_FILES)
+	  --jobs $(NPROC) --out $(FORMAL_DIR) $(SBY_FILES)
 
 # Mutants
 MUTANT_BUILD_CHECK := $(SLANG) --top $(TOP) --quiet -f $(RTL_LIST_REF)
