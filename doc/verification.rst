@@ -50,7 +50,7 @@ entries that were never written and reports any use of one as an error.
 
 Sequencing is modelled per chirp. At a sync event the model captures the frame
 and schedules its first chirp in lead cycle P + 12 - 9. At each chirp start it
-applies pending bank swaps and builds a chirp record with the clamped lengths,
+applies the bank swaps requested in earlier cycles and builds a chirp record with the clamped lengths,
 the start words S and S_next, the TX mask, the phase code and the active bank.
 From that record it produces, for every lead cycle, the ramp FCW, the
 interpolated correction, the corrected FCW and the modulus from the MASH
@@ -66,7 +66,20 @@ PFD edge already acts in that cycle. The bench hands such a write to the model
 before the model steps that cycle. A ``PARK`` write whose first such cycle lies
 in a lead frame leaves the held FCW alone.
 
-Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
+A bus swap request belongs to the cycle of its completing edge, and the model
+takes it after it has stepped that cycle. A request in a chirp-start cycle
+therefore stays pending for the next chirp without a collision. The swaps
+requested from the last chirp start of a frame on are applied in the first
+cycle after the frame, and a request in that cycle joins them, with the
+collision flag if the profile already had one pending. A swap applied at the
+start of lead cycle L toggles at the second edge of L. The model keeps the old
+``sel`` and ``pend`` for a ``PD_STATUS`` read that completes before the PFD
+edge of L + 1 and for a bank write that completes at or before that edge, so
+both are predicted at every clock.
+
+Arming follows the settled rules. A sync event is judged by ``arm`` after every
+write that completes at the edge that sees it, because the bench hands that
+write to the model first. ``FRAME_COUNT`` counts frames from the write
 that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
 ``arm`` clears when the last counted frame ends in the output timeline. A sync
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
@@ -120,18 +133,12 @@ them, for every profile without an outstanding engine swap. Table reads of the
 calibrated profile are compared once no engine result or swap is outstanding.
 Flag 6 is compared except within 4 clocks of a monitor flag pulse.
 
-A pass that ends without an update ends at the count check (discarded, 29
-clocks after the ramp end) or at the decision (frozen or diverged, 104 clocks).
-A chirp of the profile that starts in the output timeline before then does not
-count for the next pass. The specification gives no clock for the end of a
-pass, so these figures come from the pipeline of ``doc/pd_cal.rst``, and the
-model stops comparing the status fields when a chirp starts within 104 clocks
-of such a ramp end, until a swap, an enable, a retarget or a commit starts the
-count again. It does the same when the modulus check is off while a fork is
-open and the model has to guess the boundary. The design is not consistent
-here. In ``cal_freeze`` it leaves out the chirp that starts 96 clocks after the
-ramp end of a frozen pass of two chirps, and in ``cov_cal_limits`` it counts
-the chirp that starts 96 clocks after a frozen pass of one chirp.
+A pass that is discarded, frozen or diverged ends at the ramp end of its K-th
+chirp in the output timeline, and an updating pass ends when its swap applies.
+The model ends the pass when it takes that ramp end or that swap, so every
+chirp of the profile that starts later counts for the next pass, whatever the
+evaluation takes. The model stops comparing the status fields only when the
+modulus check is off while a fork is open and it has to guess the boundary.
 
 Tests
 -----
@@ -293,7 +300,9 @@ prove.
 Random regression
 -----------------
 
-``dv/tests/rand.list`` runs ``random_regress`` on seven seeds. A run mixes the
+``dv/tests/rand.list`` runs ``random_regress`` on seeds 1 to 7, and again on
+seeds 11 to 17 with ``+RAND_NEAR_APPLY``, which opens the bank traffic around
+a swap apply. A run mixes the
 bus traffic of a working system with long frames of short chirps, and the
 scoreboards compare every output on every PFD cycle with the model, as in the
 other tests. It brings the design up, runs 128 frames, and resets it three
@@ -353,11 +362,11 @@ specification allows:
    * - Read
      - Check
    * - PD_STATUS
-     - equal to the model's ``sel`` and ``pend`` on every profile without an
-       outstanding engine swap, also during frames, when no chirp start or
-       frame end lies within 3 cycles before the read or, with a swap
-       pending, 6 cycles after it. After each episode the test waits until
-       the engine is quiet and compares every profile
+     - equal to the model's ``sel`` and ``pend`` at the clock the read
+       completes, on every profile without an outstanding engine swap, also
+       during frames. After each
+       episode the test waits until the engine is quiet and compares every
+       profile
    * - FRAME_CTR, CHIRP_CTR
      - equal to the model during frames, when no chirp starts in the output
        timeline within 4 cycles of the read
@@ -449,17 +458,13 @@ outcome open, the stimulus stays away:
        commit write, and stay 10 cycles clear of the end of a frame with a
        commit pending
      - the same
-   * - A write to the active bank and a swap request of a profile with a
-       pending swap stay 8 cycles clear of the next chirp start or frame end,
-       and a PD_STATUS read 6 cycles
-     - a table access takes up to 12 clocks, and the specification does not
-       say at which of them the bank roles are sampled. A write to the shadow
-       bank is refused on either side of the apply, so it is not restricted
-   * - No bank write, swap request or PD_STATUS read in the 3 cycles after a
-       chirp start or frame end
-     - with this window open, seeds 1, 2, 4 and 5 read PD_STATUS with swaps
-       still pending in the design that the model had applied. The case has
-       not been narrowed yet
+   * - Without ``+RAND_NEAR_APPLY``, no bank write, swap request or PD_STATUS
+       read in the 3 cycles after a chirp start or frame end, and a write to
+       the active bank or a swap request of a profile with a pending swap
+       stays 8 cycles clear of the next apply
+     - the model predicts every clock here, but the design fails its swap
+       unit assertion ``SwapMergeFlagged_A`` with the window open (seeds 1
+       and 2), while the flags it reports agree with the model
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event
@@ -490,9 +495,8 @@ requesting no swap. Both are kept out by the closed-loop restriction above.
 
 The regression found three faults, which are now fixed. Each is kept as a
 directed test of ``rand.list``, with its case as it was found. The random
-traffic now covers the windows of ``sync_arm_window`` and
-``commit_count_lower``, while the window of ``swap_near_start`` stays
-restricted (see the table above):
+traffic now covers the windows of ``sync_arm_window``, ``commit_count_lower``
+and ``swap_near_start``:
 
 .. list-table::
    :header-rows: 1

@@ -18,15 +18,6 @@ package imf_model_pkg;
   // specification (900) and the request register (1). Each bus access to a bank RAM adds one.
   localparam int CalRequestLatest = MonPipeLat + 2 + 49 + 25 + 1 + 900 + 1;
 
-  // A pass without an update ends after its ramp end at the count check (discarded) or at the
-  // decision (frozen or diverged), in clocks. A chirp of the profile that starts in the output
-  // timeline by then does not count for the next pass. The specification gives no clock for the
-  // end of a pass, so the count of a chirp that starts within CalDecisionEnd of such a ramp end
-  // stays open, and the status fields go unchecked until a swap, enable, retarget or commit
-  // starts the count again.
-  localparam int CalDiscardEnd = MonPipeLat + 2;
-  localparam int CalDecisionEnd = MonPipeLat + 2 + 49 + 25 + 1;
-
   // Expected values of one lead cycle
   typedef struct {
     longint fcw;
@@ -73,8 +64,7 @@ package imf_model_pkg;
     CalEvSwap,
     CalEvChirpStart,
     CalEvSample,
-    CalEvRampEnd,
-    CalEvPassEnd
+    CalEvRampEnd
   } imf_cal_event_e;
 
   typedef struct {
@@ -199,6 +189,10 @@ package imf_model_pkg;
     bit pd_known[2][NumProfiles][PdEntries];
     bit [NumProfiles-1:0] pd_sel;
     bit [NumProfiles-1:0] pd_pend;
+    longint swap_end_lead;
+    bit [NumProfiles-1:0] roles_sel;
+    bit [NumProfiles-1:0] roles_pend;
+    longint roles_clk;
 
     // Sequencer
     imf_frame_txn frame;
@@ -245,8 +239,6 @@ package imf_model_pkg;
     imf_cal_event_t cal_events[$];
     longint unsigned cal_event_order;
     longint cal_window_end;
-    longint cal_pass_end_clk;
-    bit cal_count_open;
     bit cal_swap_guessed;
     longint unsigned pd_bus_accesses;
     imf_phase_e out_phase_prev;
@@ -326,6 +318,10 @@ package imf_model_pkg;
       foreach (pcode_stage[w]) pcode_stage[w] = '0;
       pd_sel = '0;
       pd_pend = '0;
+      swap_end_lead = -1;
+      roles_sel = '0;
+      roles_pend = '0;
+      roles_clk = -1000;
 
       frame = null;
       frame_pending = 0;
@@ -365,8 +361,6 @@ package imf_model_pkg;
       cal_events.delete();
       cal_event_order = 0;
       cal_window_end = -1;
-      cal_pass_end_clk = -1000;
-      cal_count_open = 0;
       cal_swap_guessed = 0;
       pd_bus_accesses = 0;
       out_phase_prev = PhaseOff;
@@ -469,12 +463,30 @@ package imf_model_pkg;
       return c;
     endfunction
 
-    // Apply pending bank swaps
-    function void apply_swaps();
+    // Apply pending bank swaps, at a lead cycle start with the roles of the previous cycle kept
+    function void apply_swaps(bit at_cycle = 1);
+      if (at_cycle) note_roles();
       for (int p = 0; p < NumProfiles; p++)
         if (pd_pend[p]) cal_post(CalEvSwap, now_clk, p);
       pd_sel ^= pd_pend;
       pd_pend = '0;
+    endfunction
+
+    // Keep the roles that bus accesses see until the toggle has reached them. A swap applied at
+    // the start of a lead cycle toggles at its second edge, which a PD_STATUS read sees from the
+    // next PFD edge on and a bank write one clock later.
+    function void note_roles();
+      roles_sel = pd_sel;
+      roles_pend = pd_pend;
+      roles_clk = now_clk;
+    endfunction
+
+    function bit [NumProfiles-1:0] seen_sel(longint clk, int unsigned lag);
+      return (clk < roles_clk + longint'(ClocksPerPfd + lag)) ? roles_sel : pd_sel;
+    endfunction
+
+    function bit [NumProfiles-1:0] seen_pend(longint clk, int unsigned lag);
+      return (clk < roles_clk + longint'(ClocksPerPfd + lag)) ? (roles_pend | pd_pend) : pd_pend;
     endfunction
 
     // Copy shadow to active and swap tables
@@ -549,6 +561,10 @@ package imf_model_pkg;
         commit_apply_lead = -1;
         apply_commit();
       end
+
+      // Apply the swaps of the last chirp in the first cycle after the frame
+      if (swap_end_lead >= 0 && lead == swap_end_lead) apply_swaps();
+      if (swap_end_lead >= 0 && lead > swap_end_lead) swap_end_lead = -1;
 
       // The last counted frame has ended in the output timeline
       if (arm_clear_cycle >= 0 && lead >= arm_clear_cycle) begin
@@ -637,7 +653,7 @@ package imf_model_pkg;
               commit_apply_lead = lead + CommitGap + 1;
               commit_end_lead   = lead;
             end
-            apply_swaps();
+            swap_end_lead = lead + 1;
             if (active_count[15:0] != 0 && frames_this_arm >= active_count[15:0])
               arm_clear_cycle = out_busy_end + 1;
           end
@@ -665,7 +681,7 @@ package imf_model_pkg;
       ring[lead%RingSize] = e;
 
       // Outside a frame an engine swap has applied once its latest request clock has passed
-      if (!lead_running) cal_swaps_outside();
+      if (!lead_running && lead > lead_end) cal_swaps_outside();
     endfunction
 
     // Engine swap request for profile p, made at a clock from early to late
@@ -773,14 +789,11 @@ package imf_model_pkg;
                  cal.status.passes);
       case (ev.kind)
         CalEvSettings: begin
-          if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile) begin
-            cal_count_open = 0;
+          if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile)
             cal_swap_guessed = 0;
-          end
           cal.set_cfg(ev.cfg);
         end
         CalEvCommit: begin
-          cal_count_open = 0;
           cal_swap_guessed = 0;
           cal.set_cfg(ev.cfg);
           cal.commit();
@@ -788,18 +801,11 @@ package imf_model_pkg;
         CalEvTouch: cal.bus_touch();
         CalEvSwap:
         if (ev.profile == cal.cfg.profile) begin
-          cal_count_open = 0;
           cal.pass_end();
           cal.swap_applied();
         end
-        CalEvPassEnd: cal.pass_end();
         CalEvChirpStart:
-        if (ev.profile == cal.cfg.profile) begin
-          void'(cal.chirp_start(int'(ev.serial)));
-          if (ev.ramp_end_clk <= cal_pass_end_clk + CalDecisionEnd &&
-              cal.state inside {imf_cal_model::StateCount, imf_cal_model::StateEnding})
-            cal_count_open = 1;
-        end
+        if (ev.profile == cal.cfg.profile) void'(cal.chirp_start(int'(ev.serial)));
         CalEvSample: cal.sample(ev.sample);
         CalEvRampEnd: begin
           if (ev.profile != cal.cfg.profile) return;
@@ -811,11 +817,9 @@ package imf_model_pkg;
           if (pass.converged) flags[FlagCalConv] = 1;
           if (pass.diverged) flags[FlagCalDiv] = 1;
           cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
-          cal_pass_end_clk = (pass.result == CalPassUpdated) ? -1000 : ev.ramp_end_clk;
-          if (pass.result == CalPassDiscarded)
-            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDiscardEnd + MonPipeLat, p);
-          else if (pass.result != CalPassUpdated)
-            cal_post(CalEvPassEnd, ev.ramp_end_clk + CalDecisionEnd + MonPipeLat, p);
+
+          // End a pass without an update at its ramp end, so every later chirp start counts
+          if (pass.result != CalPassUpdated) cal.pass_end();
           if (pass.result == CalPassUpdated) begin
             cal_updates_seen++;
             foreach (pass.words[i]) begin
@@ -832,7 +836,7 @@ package imf_model_pkg;
     // Reported fields are not settled from a ramp end of the calibrated profile until the latest
     // clock its pass result can show, nor while events wait for a fork
     function bit cal_settled();
-      if (fork_open || cal_count_open || cal_swap_guessed || now_clk <= cal_window_end) return 0;
+      if (fork_open || cal_swap_guessed || now_clk <= cal_window_end) return 0;
       foreach (cal_events[n])
         if (cal_events[n].kind == CalEvRampEnd && cal_events[n].ramp_end_clk <= now_clk &&
             cal_events[n].profile == cal.cfg.profile)
@@ -1238,11 +1242,11 @@ package imf_model_pkg;
             rdata = mon_latency;
           end
           RegPdSwap: begin
-            if (write) swap_request(wdata[7:0] & bytes[7:0], err);
+            if (write) swap_request(wdata[7:0] & bytes[7:0], cycle, err);
           end
           RegPdStatus: begin
             err   = write;
-            rdata = {16'd0, pd_pend, pd_sel};
+            rdata = {16'd0, seen_pend(clk, 0), seen_sel(clk, 0)};
             if (!cal_quiet() || lead_running) rmask = '0;
           end
           default: err = 1;
@@ -1336,17 +1340,27 @@ package imf_model_pkg;
       if (wdata[3] && sync_src) sync_event(cycle);
     endfunction
 
-    function void swap_request(bit [7:0] mask, output bit err);
+    function void swap_request(bit [7:0] mask, longint cycle, output bit err);
+      bit joins;
       err = 0;
       for (int p = 0; p < NumProfiles; p++) if (mask[p] && cal_owns(p)) err = 1;
       if (err) return;
+
+      // Join the swap applied in the first cycle after a frame
+      joins = !lead_running && cycle == swap_end_lead;
       for (int p = 0; p < NumProfiles; p++) begin
         if (!mask[p]) continue;
-        if (pd_pend[p]) flags[FlagSwapColl] = 1;
-        pd_pend[p] = 1;
+        if (pd_pend[p] || (joins && roles_pend[p])) flags[FlagSwapColl] = 1;
+        if (joins && !roles_pend[p]) begin
+          pd_sel[p] = !pd_sel[p];
+          roles_pend[p] = 1;
+          cal_post(CalEvSwap, now_clk, p);
+        end else if (!joins) begin
+          pd_pend[p] = 1;
+        end
         if (p == cal_ctrl[6:4]) cal_post(CalEvTouch, now_clk);
       end
-      if (!lead_running) apply_swaps();
+      if (!lead_running && swap_end_lead < 0) apply_swaps(1'b0);
     endfunction
 
     function void chirp_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
@@ -1412,6 +1426,8 @@ package imf_model_pkg;
       bit bank;
       int unsigned p;
       int unsigned i;
+      bit [NumProfiles-1:0] active;
+      bit [NumProfiles-1:0] pending;
       index = (addr - WinPd) / 4;
       bank = index[11];
       p = index[10:8];
@@ -1419,7 +1435,9 @@ package imf_model_pkg;
       err = 0;
       rmask = '1;
       if (write) begin
-        if (strb != 4'hF || pd_sel[p] == bank || pd_pend[p] || cal_owns(p)) begin
+        active = seen_sel(now_clk, 1);
+        pending = seen_pend(now_clk, 1);
+        if (strb != 4'hF || active[p] == bank || pending[p] || cal_owns(p)) begin
           err = 1;
           return;
         end

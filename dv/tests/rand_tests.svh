@@ -19,6 +19,7 @@ localparam int RandPdAmplitude = 30000;
 // Counts of what the run exercised, kept across resets, and a trace of each
 int unsigned rand_count[string];
 bit rand_trace = 1'b0;
+bit rand_near_apply = 1'b0;
 longint unsigned rand_frames_done = 0;
 longint unsigned rand_chirps_done = 0;
 
@@ -66,6 +67,7 @@ endfunction
 // Lead cycles until the next point at which pending bank swaps apply
 function automatic longint rand_apply_ahead();
   if (model.frame_pending) return model.frame.lead_start - rand_lead_now();
+  if (!model.lead_running && model.swap_end_lead >= 0) return model.swap_end_lead - rand_lead_now();
   if (!model.lead_running) return 1_000_000;
   if (model.chirp == null) return 0;
   return model.chirp.lead_start + model.chirp.length() - rand_lead_now();
@@ -109,13 +111,18 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank write or swap request of profile p cannot meet the apply of a pending swap. The three
-// cycles after every chirp start or frame end are avoided, where the design still holds swaps
-// pending that the model has applied.
+// A bank write or swap request of profile p waits while an engine swap of p is outstanding.
+// Without +RAND_NEAR_APPLY it also stays clear of the apply of a pending swap, where the design
+// fails an assertion of its swap unit (SwapMergeFlagged_A).
 function automatic bit rand_bank_ok(int unsigned p);
-  if (rand_apply_behind() <= 3 || !model.sel_settled(p)) return 1'b0;
-  if (!model.pd_pend[p]) return 1'b1;
-  return rand_apply_ahead() > 8;
+  if (!model.sel_settled(p)) return 1'b0;
+  if (rand_near_apply || !model.pd_pend[p]) return 1'b1;
+  return rand_apply_ahead() > 8 && rand_apply_behind() > 3;
+endfunction
+
+// Keep away from the cycles after a chirp start or frame end without +RAND_NEAR_APPLY
+function automatic bit rand_apply_clear();
+  return rand_near_apply || rand_apply_behind() > 3;
 endfunction
 
 // Profiles that calibration may own. In the closed loop the model tells the clock of an engine
@@ -375,10 +382,7 @@ task automatic rand_bank();
   if (!model.sel_settled(p)) return;
   for (int n = rnd_range(1, 12); n > 0; n--) begin
     bank = (rnd() % 6 == 0) ? model.pd_sel[p] : !model.pd_sel[p];
-
-    // Aim at the shadow bank before the apply of a pending swap, which refuses the write on
-    // either side of it, where the active bank's outcome depends on the clock of the apply
-    if (rand_apply_behind() <= 3) break;
+    if (!rand_apply_clear()) break;
     if (bank == model.pd_sel[p] && !rand_bank_ok(p)) bank = !model.pd_sel[p];
     if (rnd() % 3 == 0)
       rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
@@ -391,22 +395,23 @@ task automatic rand_bank();
   rand_note("bank bursts");
 endtask
 
-// PD_STATUS against the model away from apply points and outstanding engine swaps, also during
+// PD_STATUS against the model on profiles without an outstanding engine swap, also during
 // frames, where the model masks it
 task automatic rand_check_pd_status();
   logic [31:0] value;
   bit [NumProfiles-1:0] mask;
-  if (rand_apply_behind() <= 3) return;
-  if (model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
+  if (!rand_apply_clear()) return;
+  if (!rand_near_apply && model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
   for (int p = 0; p < NumProfiles; p++) mask[p] = model.sel_settled(p);
   rand_read(RegPdStatus, value);
   if (apb_aborted) return;
-  if (((value[7:0] ^ model.pd_sel) & mask) != 0 || ((value[15:8] ^ model.pd_pend) & mask) != 0)
+  if (((value[7:0] ^ apb_pred_rdata[7:0]) & mask) != 0 ||
+      ((value[15:8] ^ apb_pred_rdata[15:8]) & mask) != 0)
     tb_error($sformatf(
              "PD_STATUS 0x%0h, expected sel 0x%0h pend 0x%0h on profiles 0x%0h",
              value[15:0],
-             model.pd_sel,
-             model.pd_pend,
+             apb_pred_rdata[7:0],
+             apb_pred_rdata[15:8],
              mask
              ));
   rand_note("pd status checks");
@@ -699,6 +704,7 @@ task automatic rand_test_regress();
   if (!$value$plusargs("RAND_FRAMES=%d", target)) target = RandFrames;
   rand_trace = $test$plusargs("RAND_TRACE");
   rand_cal_loop = $test$plusargs("RAND_CAL_LOOP");
+  rand_near_apply = $test$plusargs("RAND_NEAR_APPLY");
   set_watchdog(64'd30_000_000);
   $display("random regress: %0d frames over %0d resets", target, RandEpochs - 1);
   resets_done = 0;
