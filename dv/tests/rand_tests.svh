@@ -115,7 +115,7 @@ endfunction
 // Without +RAND_NEAR_APPLY it also stays clear of the apply of a pending swap, where the design
 // fails an assertion of its swap unit (SwapMergeFlagged_A).
 function automatic bit rand_bank_ok(int unsigned p);
-  if (!model.sel_settled(p)) return 1'b0;
+  if (!model.sel_settled(p) || !rand_apply_clear()) return 1'b0;
   if (rand_near_apply || !model.pd_pend[p]) return 1'b1;
   return rand_apply_ahead() > 8 && rand_apply_behind() > 3;
 endfunction
