@@ -300,9 +300,7 @@ prove.
 Random regression
 -----------------
 
-``dv/tests/rand.list`` runs ``random_regress`` on seeds 1 to 7, and again on
-seeds 11 to 17 with ``+RAND_NEAR_APPLY``, which opens the bank traffic around
-a swap apply. A run mixes the
+``dv/tests/rand.list`` runs ``random_regress`` on seven seeds. A run mixes the
 bus traffic of a working system with long frames of short chirps, and the
 scoreboards compare every output on every PFD cycle with the model, as in the
 other tests. It brings the design up, runs 128 frames, and resets it three
@@ -459,13 +457,6 @@ outcome open, the stimulus stays away:
        commit write, and stay 10 cycles clear of the end of a frame with a
        commit pending
      - the same
-   * - Without ``+RAND_NEAR_APPLY``, no bank write, swap request or PD_STATUS
-       read in the 3 cycles after a chirp start or frame end, and a write to
-       the active bank or a swap request of a profile with a pending swap
-       stays 8 cycles clear of the next apply
-     - the model predicts every clock here, but the design fails its swap
-       unit assertion ``SwapMergeFlagged_A`` with the window open (seeds 1
-       and 2), while the flags it reports agree with the model
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event

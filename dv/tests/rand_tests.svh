@@ -20,7 +20,6 @@ localparam int RandCalDecision = 129;
 // Counts of what the run exercised, kept across resets, and a trace of each
 int unsigned rand_count[string];
 bit rand_trace = 1'b0;
-bit rand_near_apply = 1'b0;
 longint unsigned rand_frames_done = 0;
 longint unsigned rand_chirps_done = 0;
 
@@ -112,18 +111,9 @@ function automatic bit rand_sync_ok();
   return 1'b1;
 endfunction
 
-// A bank write or swap request of profile p waits while an engine swap of p is outstanding.
-// Without +RAND_NEAR_APPLY it also stays clear of the apply of a pending swap, where the design
-// fails an assertion of its swap unit (SwapMergeFlagged_A).
+// A bank write or swap request of profile p waits while an engine swap of p is outstanding
 function automatic bit rand_bank_ok(int unsigned p);
-  if (!model.sel_settled(p) || !rand_apply_clear()) return 1'b0;
-  if (rand_near_apply || !model.pd_pend[p]) return 1'b1;
-  return rand_apply_ahead() > 8 && rand_apply_behind() > 3;
-endfunction
-
-// Keep away from the cycles after a chirp start or frame end without +RAND_NEAR_APPLY
-function automatic bit rand_apply_clear();
-  return rand_near_apply || rand_apply_behind() > 3;
+  return model.sel_settled(p);
 endfunction
 
 // Profiles that calibration may own. In the closed loop the model tells the clock of an engine
@@ -383,8 +373,6 @@ task automatic rand_bank();
   if (!model.sel_settled(p)) return;
   for (int n = rnd_range(1, 12); n > 0; n--) begin
     bank = (rnd() % 6 == 0) ? model.pd_sel[p] : !model.pd_sel[p];
-    if (!rand_apply_clear()) break;
-    if (bank == model.pd_sel[p] && !rand_bank_ok(p)) bank = !model.pd_sel[p];
     if (rnd() % 3 == 0)
       rand_read(WinPd + ApbAddrW'(4 * (2048 * bank + 256 * p + rnd() % 256)), value);
     else begin
@@ -401,8 +389,6 @@ endtask
 task automatic rand_check_pd_status();
   logic [31:0] value;
   bit [NumProfiles-1:0] mask;
-  if (!rand_apply_clear()) return;
-  if (!rand_near_apply && model.pd_pend != 0 && rand_apply_ahead() <= 6) return;
   for (int p = 0; p < NumProfiles; p++) mask[p] = model.sel_settled(p);
   rand_read(RegPdStatus, value);
   if (apb_aborted) return;
@@ -716,7 +702,6 @@ task automatic rand_test_regress();
   if (!$value$plusargs("RAND_FRAMES=%d", target)) target = RandFrames;
   rand_trace = $test$plusargs("RAND_TRACE");
   rand_cal_loop = $test$plusargs("RAND_CAL_LOOP");
-  rand_near_apply = $test$plusargs("RAND_NEAR_APPLY");
   set_watchdog(64'd30_000_000);
   $display("random regress: %0d frames over %0d resets", target, RandEpochs - 1);
   resets_done = 0;
