@@ -165,6 +165,7 @@ package imf_model_pkg;
     longint last_event_cycle;
     bit commit_pending;
     bit arm_after_commit;
+    longint arm_commit_clk;
     bit config_valid;
     bit cal_touched;
     longint last_commit_clk;
@@ -299,6 +300,7 @@ package imf_model_pkg;
       last_event_cycle = -1;
       commit_pending = 0;
       arm_after_commit = 0;
+      arm_commit_clk = -1000;
       config_valid = 0;
       cal_touched = 0;
       last_commit_clk = -1000;
@@ -1123,6 +1125,9 @@ package imf_model_pkg;
             };
             rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
             if (clk_near_commit()) rmask = rmask & ~32'h30;
+
+            // Leave arm open until a commit that sets it has surely applied
+            if (clk_near_commit() && clk - arm_commit_clk < 40) rmask = rmask & ~32'h3;
             rmask[6] = cal_settled();
           end
           RegFlags: begin
@@ -1321,7 +1326,10 @@ package imf_model_pkg;
       if (wdata[2]) begin
         if (!commit_pending) last_commit_clk = clk;
         commit_pending = 1;
-        if (new_arm && !arm) arm_after_commit = 1;
+        if (new_arm && !arm) begin
+          arm_after_commit = 1;
+          arm_commit_clk = clk;
+        end
         if (!lead_busy() && idle_apply_delay >= 0) begin
           if (idle_apply_clk < 0) idle_apply_clk = clk + idle_apply_delay;
         end else if (!lead_busy() && last_lead < lead_end + CommitGap) begin
