@@ -344,10 +344,9 @@ engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
 set, and the model predicts each table it writes and each swap.
 ``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
 ``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
-(``cal_empty`` of the engine bench). In the closed loop a disable waits until no
-pass result or engine swap is outstanding, and a freeze toggle until the
-engine has decided on the last ramp end of the profile. Either is skipped when
-the wait exceeds 3,000 clocks. No commit is
+(``cal_empty`` of the engine bench). In the closed loop a disable or a freeze
+toggle waits until no pass result or engine swap is outstanding, and it is
+skipped when the engine does not settle within 3,000 clocks. No commit is
 written or pending while calibration is on, and the run fails if the model
 saw no engine update.
 
@@ -466,19 +465,14 @@ outcome open, the stimulus stays away:
        swap applied, and the model then guesses one of the two
    * - ``CAL_MIN_SAMPLES`` at least 1
      - known issue ``cal_empty`` of the engine bench
-   * - In the closed loop, no disable while a pass result or engine swap is
-       outstanding, and no commit while calibration is on
-     - the specification ends an update that a disable or commit cuts short
-       without a result or swap, but bounds the clock of its report and swap
-       request only from above (1,029 clocks after the ramp end), so either
-       outcome is allowed inside that window. A commit also restarts an engine
-       stopped by divergence in the design (known issue ``cal_random`` seed 3
-       of the engine bench)
-   * - In the closed loop, no freeze toggle within 129 clocks after a ramp end
-       of the calibrated profile
-     - the engine decides on ``freeze`` at a clock within the report bound of
-       a frozen pass, which the specification does not fix. After that a
-       toggle may meet an update, which it does not change
+   * - In the closed loop, no disable or freeze toggle while a pass result
+       or engine swap is outstanding, and no commit while calibration is on
+     - the model takes an updating pass as ended at its ramp end and posts
+       the swap then. The specification ends a pass that a disable or commit
+       cuts short without a result or swap, and gives no lower bound for the
+       clock of the request, so the model cannot tell which happened. A commit
+       also restarts an engine stopped by divergence in the design (known
+       issue ``cal_random`` seed 3 of the engine bench)
 
 The closed-loop seeds first failed on the modulus after engine updates. The
 model had binned a monitor sample after the ramp end event of its own clock, so

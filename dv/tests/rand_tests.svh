@@ -15,7 +15,6 @@ localparam int unsigned RandFrames = 128;
 localparam int unsigned RandEpochs = 4;
 localparam int unsigned RandMaxChirps = 400;
 localparam int RandPdAmplitude = 30000;
-localparam int RandCalDecision = 129;
 
 // Counts of what the run exercised, kept across resets, and a trace of each
 int unsigned rand_count[string];
@@ -575,24 +574,21 @@ function automatic logic [31:0] rand_cal_word(bit en, bit freeze);
           freeze, en};
 endfunction
 
-// Toggle freeze, outside the closed loop only while the beat is off. In the closed loop the
-// toggle waits until the engine has decided on the last ramp end of the profile, which it does
-// within the report bound of a frozen pass, and may then meet an update.
+// Toggle freeze, outside the closed loop only while the beat is off
 task automatic rand_cal_freeze();
+  bit settled;
   if (rand_cal_beat && !rand_cal_loop) return;
   if (rand_cal_loop) begin
-    longint unsigned limit;
-    limit = clk_count + 3000;
-    while (!rand_cal_decided() && clk_count < limit) @(negedge clk);
-    if (!rand_cal_decided()) return;
+    rand_cal_wait_settled(3000, settled);
+    if (!settled) return;
   end
   rand_write(RegCalCtrl, {model.cal_ctrl[31:2], !model.cal_ctrl[1], 1'b1}, 4'hF, "cal");
   rand_note(model.cal_ctrl[1] ? "cal freezes" : "cal unfreezes");
 endtask
 
 // Wait until no pass result or engine swap is outstanding, 1 when it came in time. In the
-// closed loop a disable or a commit is kept out of an update, whose report clock the
-// specification only bounds, so the model cannot tell whether it was cut short.
+// closed loop a disable, a freeze toggle or a commit is kept out of an update, because the model
+// takes the pass as ended at the ramp end and does not follow an update that is cut short.
 function automatic bit rand_cal_idle();
   if (model.fork_open || !model.sel_settled(rand_cal_profile)) return 1'b0;
   if (model.now_clk <= model.cal_window_end) return 1'b0;
@@ -600,14 +596,6 @@ function automatic bit rand_cal_idle();
     if (model.cal_events[n].kind == CalEvRampEnd && model.cal_events[n].ramp_end_clk <= model.now_clk)
       return 1'b0;
   return 1'b1;
-endfunction
-
-// No ramp end of the calibrated profile waits for the decision of the engine
-function automatic bit rand_cal_decided();
-  foreach (model.cal_events[n])
-    if (model.cal_events[n].kind == CalEvRampEnd && model.cal_events[n].ramp_end_clk <= model.now_clk)
-      return 1'b0;
-  return model.now_clk > model.cal_ramp_end_clk + RandCalDecision;
 endfunction
 
 task automatic rand_cal_wait_settled(longint unsigned max_clocks, output bit settled);
