@@ -467,10 +467,12 @@ outcome open, the stimulus stays away:
      - known issue ``cal_empty`` of the engine bench
    * - In the closed loop, no disable or freeze toggle while a pass result
        or engine swap is outstanding, and no commit while calibration is on
-     - the model takes an updating pass as ended at its ramp end and posts
-       the swap then. The specification ends a pass that a disable or commit
-       cuts short without a result or swap, and gives no lower bound for the
-       clock of the request, so the model cannot tell which happened. A commit
+     - the specification ends an update that a disable or commit cuts short
+       without a result or swap, but bounds the clock of its report and swap
+       request only from above (1,029 clocks after the ramp end), so the model
+       cannot tell which happened. With freeze toggles let in 129 clocks after
+       a ramp end, once the engine has decided, seed 6 met a modulus mismatch
+       that has not been explained yet, so they stay out as well. A commit
        also restarts an engine stopped by divergence in the design (known
        issue ``cal_random`` seed 3 of the engine bench)
 

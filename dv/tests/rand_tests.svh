@@ -587,8 +587,8 @@ task automatic rand_cal_freeze();
 endtask
 
 // Wait until no pass result or engine swap is outstanding, 1 when it came in time. In the
-// closed loop a disable, a freeze toggle or a commit is kept out of an update, because the model
-// takes the pass as ended at the ramp end and does not follow an update that is cut short.
+// closed loop a disable, a freeze toggle or a commit is kept out of an update, whose report clock
+// is bounded only from above, so the model cannot tell whether it was cut short.
 function automatic bit rand_cal_idle();
   if (model.fork_open || !model.sel_settled(rand_cal_profile)) return 1'b0;
   if (model.now_clk <= model.cal_window_end) return 1'b0;
