@@ -365,6 +365,10 @@ specification allows:
        during frames. After each
        episode the test waits until the engine is quiet and compares every
        profile
+   * - STATUS ``arm`` and waiting bits
+     - equal to the model except within 40 clocks of a commit write that sets
+       ``arm``, which is set when the commit applies, at a clock the
+       specification leaves open
    * - FRAME_CTR, CHIRP_CTR
      - equal to the model during frames, when no chirp starts in the output
        timeline within 4 cycles of the read
