@@ -385,7 +385,7 @@ and in-frame swaps, bank bursts, PARK writes between and during frames,
 the three resets and the accesses after them, calibration episodes with and
 without the beat and frozen ones (the closed loop needs only the first),
 disables, freeze toggled both ways, PSLVERR of each kind listed above except the swap of the
-calibrated profile, and each of the four checks in the table.
+calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
 
 .. list-table::
    :header-rows: 1
