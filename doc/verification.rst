@@ -77,9 +77,7 @@ start of lead cycle L toggles at the second edge of L. The model keeps the old
 edge of L + 1 and for a bank write that completes at or before that edge, so
 both are predicted at every clock.
 
-Arming follows the settled rules. A sync event is judged by ``arm`` after every
-write that completes at the edge that sees it, because the bench hands that
-write to the model first. ``FRAME_COUNT`` counts frames from the write
+Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
 that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
 ``arm`` clears when the last counted frame ends in the output timeline. A sync
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or

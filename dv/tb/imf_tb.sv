@@ -219,11 +219,9 @@ module imf_tb;
         model.output_cycle(current_cycle);
         pfd_edge_seen = 1'b1;
       end
-      cal_chain_clock(arrival_cycle);
-
-      // Judge a sync event after the writes that complete at the edge that sees it
-      if (apb_fire) apb_complete();
       if (sync_pin && !sync_prev && current_cycle >= 0) model.sync_event(current_cycle);
+      cal_chain_clock(arrival_cycle);
+      if (apb_fire) apb_complete();
       while (model.notes.size() > 0) tb_error(model.notes.pop_front());
     end
     sync_prev = sync_pin;
