@@ -135,7 +135,12 @@ A pass that is discarded, frozen or diverged ends at the ramp end of its K-th
 chirp in the output timeline, and an updating pass ends when its swap applies.
 The model ends the pass when it takes that ramp end or that swap, so every
 chirp of the profile that starts later counts for the next pass, whatever the
-evaluation takes. The model stops comparing the status fields only when the
+evaluation takes. The model takes chirp starts 27 clocks late but register writes at
+their edge, so it counts a chirp that starts up to 27 clocks before an enable,
+a retarget or a commit, which the specification leaves out. It also applies a
+change of ``CAL_CTRL.chirps`` to the pass in progress, where the specification
+does not say which K applies, and the design keeps the old one
+(``cov_cal_limits``). The model stops comparing the status fields only when the
 modulus check is off while a fork is open and it has to guess the boundary.
 
 Tests
