@@ -401,50 +401,51 @@ calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
      - Run time
    * - 1
      - 128
-     - 12,721
-     - 9.1 million
+     - 8,981
+     - 6.6 million
      - 0
-     - 47 s
+     - 37 s
    * - 2
      - 128
-     - 13,010
-     - 9.2 million
+     - 15,841
+     - 11.1 million
      - 0
-     - 50 s
+     - 65 s
    * - 3
      - 128
-     - 16,143
-     - 11.3 million
+     - 8,418
+     - 6.4 million
      - 0
-     - 59 s
+     - 30 s
    * - 4
      - 128
-     - 13,333
-     - 9.5 million
+     - 15,191
+     - 10.8 million
      - 0
-     - 47 s
+     - 75 s
    * - 5
      - 128
-     - 11,165
+     - 10,797
      - 8.0 million
      - 0
-     - 39 s
+     - 43 s
    * - 6
      - 128
-     - 6,815
-     - 5.4 million
-     - 23
-     - 37 s
+     - 8,352
+     - 6.4 million
+     - 19
+     - 74 s
    * - 7
      - 128
-     - 7,713
-     - 6.0 million
-     - 29
-     - 36 s
+     - 10,621
+     - 7.8 million
+     - 19
+     - 86 s
 
-The figures come from the runner on ``rand.list``, with two simulations at a
-time. The whole list, with the three directed tests, took 325 s of simulation
-and about 3.5 minutes of wall time.
+The figures come from the runner on every top-level list, with two
+simulations at a time. Every seed ends with its checks passed but fails on the
+assertion ``SwapMergeFlagged_A`` of the swap unit, which the design now trips on
+bank traffic, as do ``pd_banks``, ``pd_swap_start`` and ``swap_near_start``.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
