@@ -291,7 +291,8 @@ module imf_cal
       events_q <= {events_q[EventDelay-2:0], event_in};
       if (event_in.counted) begin
         count_q <= count_q + CalChirpW'(1);
-        if (count_q + CalChirpW'(1) == chirps) begin
+        // Compare with the K in effect, which a CAL_CTRL write can lower below the count
+        if (count_q >= chirps - CalChirpW'(1)) begin
           armed_q <= 1'b0;
           last_q  <= 1'b1;
         end
@@ -553,8 +554,13 @@ module imf_cal
     endcase
 
     // Leave the pass on disable, retarget or commit
+    // A start decided in the same clock is dropped too, because nothing would
+    // watch the update that it begins.
     if (!cal_cfg_i.en) begin
       state_d    = StOff;
+      div_start  = 1'b0;
+      root_start = 1'b0;
+      upd_start  = 1'b0;
       upd_abort  = upd_busy;
       swap_req_d = 1'b0;
       publish    = 1'b0;
@@ -562,6 +568,9 @@ module imf_cal
     end else if (restart) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
+      div_start    = 1'b0;
+      root_start   = 1'b0;
+      upd_start    = 1'b0;
       upd_abort    = upd_busy;
       swap_req_d   = 1'b0;
       prev_valid_d = 1'b0;
@@ -678,6 +687,7 @@ module imf_cal
   `IMF_ASSERT(RootAfterDivide, root_start |-> !square_busy && !mean_busy)
   `IMF_ASSERT(NoBinDuringUpdate, upd_busy |-> !acc_busy || !counted_q)
   `IMF_ASSERT(NoWriteWhilePending, pd_o.wr_req |-> !pend)
+  `IMF_ASSERT(UpdateStartsWatched, upd_start |-> state_d == StUpdate)
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
