@@ -50,7 +50,7 @@ entries that were never written and reports any use of one as an error.
 
 Sequencing is modelled per chirp. At a sync event the model captures the frame
 and schedules its first chirp in lead cycle P + 12 - 9. At each chirp start it
-applies pending bank swaps and builds a chirp record with the clamped lengths,
+applies the bank swaps requested in earlier cycles and builds a chirp record with the clamped lengths,
 the start words S and S_next, the TX mask, the phase code and the active bank.
 From that record it produces, for every lead cycle, the ramp FCW, the
 interpolated correction, the corrected FCW and the modulus from the MASH
@@ -65,6 +65,17 @@ PFD edge is at or after the completing edge, so a write that completes on a
 PFD edge already acts in that cycle. The bench hands such a write to the model
 before the model steps that cycle. A ``PARK`` write whose first such cycle lies
 in a lead frame leaves the held FCW alone.
+
+A bus swap request belongs to the cycle of its completing edge, and the model
+takes it after it has stepped that cycle. A request in a chirp-start cycle
+therefore stays pending for the next chirp without a collision. The swaps
+requested from the last chirp start of a frame on are applied in the first
+cycle after the frame, and a request in that cycle joins them, with the
+collision flag if the profile already had one pending. A swap applied at the
+start of lead cycle L toggles at the second edge of L. The model keeps the old
+``sel`` and ``pend`` for a ``PD_STATUS`` read that completes before the PFD
+edge of L + 1 and for a bank write that completes at or before that edge, so
+both are predicted at every clock.
 
 Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
 that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
@@ -349,11 +360,15 @@ specification allows:
    * - Read
      - Check
    * - PD_STATUS
-     - equal to the model's ``sel`` and ``pend`` on every profile without an
-       outstanding engine swap, also during frames, when no chirp start or
-       frame end lies within 3 cycles before the read or, with a swap
-       pending, 6 cycles after it. After each episode the test waits until
-       the engine is quiet and compares every profile
+     - equal to the model's ``sel`` and ``pend`` at the clock the read
+       completes, on every profile without an outstanding engine swap, also
+       during frames. After each
+       episode the test waits until the engine is quiet and compares every
+       profile
+   * - STATUS ``arm`` and waiting bits
+     - equal to the model except within 40 clocks of a commit write that sets
+       ``arm``, which is set when the commit applies, at a clock the
+       specification leaves open
    * - FRAME_CTR, CHIRP_CTR
      - equal to the model during frames, when no chirp starts in the output
        timeline within 4 cycles of the read
@@ -370,7 +385,7 @@ and in-frame swaps, bank bursts, PARK writes between and during frames,
 the three resets and the accesses after them, calibration episodes with and
 without the beat and frozen ones (the closed loop needs only the first),
 disables, freeze toggled both ways, PSLVERR of each kind listed above except the swap of the
-calibrated profile, and each of the four checks in the table.
+calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
 
 .. list-table::
    :header-rows: 1
@@ -383,50 +398,51 @@ calibrated profile, and each of the four checks in the table.
      - Run time
    * - 1
      - 128
-     - 12,721
-     - 9.1 million
+     - 8,981
+     - 6.6 million
      - 0
-     - 47 s
+     - 37 s
    * - 2
      - 128
-     - 13,010
-     - 9.2 million
+     - 15,841
+     - 11.1 million
      - 0
-     - 50 s
+     - 65 s
    * - 3
      - 128
-     - 16,143
-     - 11.3 million
+     - 8,418
+     - 6.4 million
      - 0
-     - 59 s
+     - 30 s
    * - 4
      - 128
-     - 13,333
-     - 9.5 million
+     - 15,191
+     - 10.8 million
      - 0
-     - 47 s
+     - 75 s
    * - 5
      - 128
-     - 11,165
+     - 10,797
      - 8.0 million
      - 0
-     - 39 s
+     - 43 s
    * - 6
      - 128
-     - 6,815
-     - 5.4 million
-     - 23
-     - 37 s
+     - 8,352
+     - 6.4 million
+     - 19
+     - 74 s
    * - 7
      - 128
-     - 7,713
-     - 6.0 million
-     - 29
-     - 36 s
+     - 10,621
+     - 7.8 million
+     - 19
+     - 86 s
 
-The figures come from the runner on ``rand.list``, with two simulations at a
-time. The whole list, with the three directed tests, took 325 s of simulation
-and about 3.5 minutes of wall time.
+The figures come from the runner on every top-level list, with two
+simulations at a time. Every seed ends with its checks passed but fails on the
+assertion ``SwapMergeFlagged_A`` of the swap unit, which the design now trips on
+bank traffic, as do ``pd_banks``, ``pd_swap_start`` and ``swap_near_start``.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -445,17 +461,6 @@ outcome open, the stimulus stays away:
        commit write, and stay 10 cycles clear of the end of a frame with a
        commit pending
      - the same
-   * - A write to the active bank and a swap request of a profile with a
-       pending swap stay 8 cycles clear of the next chirp start or frame end,
-       and a PD_STATUS read 6 cycles
-     - a table access takes up to 12 clocks, and the specification does not
-       say at which of them the bank roles are sampled. A write to the shadow
-       bank is refused on either side of the apply, so it is not restricted
-   * - No bank write, swap request or PD_STATUS read in the 3 cycles after a
-       chirp start or frame end
-     - with this window open, seeds 1, 2, 4 and 5 read PD_STATUS with swaps
-       still pending in the design that the model had applied. The case has
-       not been narrowed yet
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
        event
@@ -467,10 +472,12 @@ outcome open, the stimulus stays away:
      - known issue ``cal_empty`` of the engine bench
    * - In the closed loop, no disable or freeze toggle while a pass result
        or engine swap is outstanding, and no commit while calibration is on
-     - the model takes an updating pass as ended at its ramp end and posts
-       the swap then. The specification ends a pass that a disable or commit
-       cuts short without a result or swap, and gives no lower bound for the
-       clock of the request, so the model cannot tell which happened. A commit
+     - the specification ends an update that a disable or commit cuts short
+       without a result or swap, but bounds the clock of its report and swap
+       request only from above (1,029 clocks after the ramp end), so the model
+       cannot tell which happened. With freeze toggles let in 129 clocks after
+       a ramp end, once the engine has decided, seed 6 met a modulus mismatch
+       that has not been explained yet, so they stay out as well. A commit
        also restarts an engine stopped by divergence in the design (known
        issue ``cal_random`` seed 3 of the engine bench)
 
@@ -486,9 +493,8 @@ requesting no swap. Both are kept out by the closed-loop restriction above.
 
 The regression found three faults, which are now fixed. Each is kept as a
 directed test of ``rand.list``, with its case as it was found. The random
-traffic now covers the windows of ``sync_arm_window`` and
-``commit_count_lower``, while the window of ``swap_near_start`` stays
-restricted (see the table above):
+traffic now covers the windows of ``sync_arm_window``, ``commit_count_lower``
+and ``swap_near_start``:
 
 .. list-table::
    :header-rows: 1
