@@ -494,8 +494,10 @@ of its K-th chirp ends. A pass that updates the table ends when its swap
 applies. The next pass can therefore count chirps while the engine still
 evaluates the previous one, and the rule does not depend on how long the
 evaluation takes. After a diverged pass the engine stops and counts no chirp.
-A ``CAL_CTRL`` write that changes K applies to the pass in progress, which then
-ends with the first chirp that brings its count to the new K or past it.
+A chirp is counted at its output-timeline start, and K is compared with the
+count there. A ``CAL_CTRL`` write that changes K therefore applies to the pass
+in progress from its next counted chirp, and the pass ends with the first
+chirp that brings its count to the new K or past it.
 When the K-th chirp's ramp has ended and its samples have been binned:
 
 #. If the count is zero or below ``CAL_MIN_SAMPLES``, the pass is discarded.

@@ -134,9 +134,10 @@ Flag 6 is compared except within 4 clocks of a monitor flag pulse.
 A pass that is discarded, frozen or diverged ends at the ramp end of its K-th
 chirp and an update ends when its swap applies, so the model counts the next
 chirp of the profile from that clock on, while the report of the pass is still
-on its way. The report only changes the busy bit of a stopped engine. A change
-of K applies to the pass in progress, and the pass ends with the first chirp
-that brings its count to K or past it. The top-level bench delays the chirp
+on its way. The report only changes the busy bit of a stopped engine. K is read
+when a chirp is counted at its start, so a change of K applies from the next
+counted chirp, and the pass ends with the first chirp that brings its count
+to K or past it. The top-level bench delays the chirp
 starts and ramp ends by the same 27 clocks as the monitor results, so the
 model sees them in the order of the output timeline.
 

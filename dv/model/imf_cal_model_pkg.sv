@@ -132,6 +132,7 @@ package imf_cal_model_pkg;
 
     // Pass accumulators
     int                    started                [$];
+    bit                    pass_full;
     int                    sample_chirp;
     longint                node_sum               [PdEntries];
     longint                count;
@@ -184,6 +185,7 @@ package imf_cal_model_pkg;
       copy.state = state;
       copy.prev_rms = prev_rms;
       copy.started = started;
+      copy.pass_full = pass_full;
       copy.sample_chirp = sample_chirp;
       copy.node_sum = node_sum;
       copy.count = count;
@@ -209,6 +211,7 @@ package imf_cal_model_pkg;
     // Start counting chirps for a new pass
     function void clear_pass();
       started.delete();
+      pass_full = 0;
       sample_chirp = -1;
       foreach (node_sum[i]) node_sum[i] = 0;
       count = 0;
@@ -276,8 +279,11 @@ package imf_cal_model_pkg;
 
     // Chirp of the calibrated profile starts in the output timeline, 1 when it counts
     function bit chirp_start(int chirp);
-      if (state != StateCount) return 0;
+      if (state != StateCount || pass_full) return 0;
       started.push_back(chirp);
+
+      // Compare with K as the chirp is counted
+      if (started.size() >= chirps_per_pass()) pass_full = 1;
       return 1;
     endfunction
 
@@ -401,8 +407,8 @@ package imf_cal_model_pkg;
       if (state != StateCount) return 0;
       position = position_in_pass(chirp);
 
-      // K read at the ramp end, so a change of K applies to the pass in progress
-      if (position == 0 || position < chirps_per_pass()) return 0;
+      // End with the ramp of the chirp that filled the pass
+      if (!pass_full || position == 0 || position != started.size()) return 0;
       evaluate(active, pass);
       return 1;
     endfunction

@@ -1051,8 +1051,9 @@ package imf_model_pkg;
       imf_expect_t e;
       if (cycle < LeadD) return;
       e = ring[(cycle-LeadD)%RingSize];
-      if (e.chirp_start)
-        cal_post(CalEvChirpStart, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
+      // Count a chirp at its output-timeline start, where K is read, and end its ramp
+      // after the monitor's last sample of it
+      if (e.chirp_start) cal_post(CalEvChirpStart, now_clk, e.profile, e.serial, now_clk);
       if (e.phase == PhaseReturn && out_phase_prev == PhaseRamp)
         cal_post(CalEvRampEnd, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
       out_phase_prev = e.phase;
