@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through
 it. A second review of the plan added five cases, and integration of the
-units found ten more faults in the specification and the design. Each row
-gives the failing case, its severity, the fix, and the test that covers it.
-Top-level tests are in ``dv/tests/main.list`` and ``dv/tests/cal.list``, and
-unit runs in ``dv/unit/``. All of them run under ``make test``.
+units found ten more faults in the specification and the design. Timing
+closure, the calibration engine's own testbench, the proofs and the random
+regression found ten more. Each row gives the failing case, its severity, the
+fix, and the test or run that covers it. Top-level tests are in
+``dv/tests/*.list`` and unit runs in ``dv/unit/``. All of them run under
+``make test``.
 
 Review of the plan
 ------------------
@@ -170,3 +172,69 @@ Found during integration
      - medium
      - The trigger is credited to the cycle of its completing edge
      - ``cov_trigger_pfd_edge``
+
+Found during closure
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - With ``CAL_MIN_SAMPLES`` of zero, a pass without samples reported an
+       rms of zero, set converged and updated the table
+     - medium
+     - A pass without ADC samples is discarded whatever the minimum holds
+     - ``cal_no_samples``, ``cal_empty`` in ``dv/unit/cal``
+   * - A commit while the engine was stopped by a divergence restarted it
+     - medium
+     - Only clearing and setting ``en`` restarts a stopped engine
+     - ``cal_random`` seed 3 in ``dv/unit/cal``
+   * - Samples still in the monitor pipeline when a swap applied in a frame
+       gap were binned into the next pass
+     - medium
+     - A swap or restart drops the samples in flight
+     - ``cal_random`` seed 7 in ``dv/unit/cal``
+   * - A pass ended at a time set by its drain, so a chirp starting soon after
+       the ramp end counted in one case and not in another
+     - medium
+     - A discarded, frozen or diverged pass ends at its K-th ramp end, an
+       updating pass when its swap applies
+     - ``cal_freeze``, ``cov_cal_limits``, ``random_regress`` seed 5, the
+       ``dv/unit/cal`` runs
+   * - A commit in the clock in which a pass decided to update started an
+       update that nothing watched, which wrote the whole shadow bank
+     - high
+     - A start decided in the clock that ends a pass is dropped
+     - ``cal_random`` seeds 3 and 7 in ``dv/unit/cal``
+   * - A write of ``arm`` completing a few clocks after a sync decided
+       whether that sync started a frame
+     - medium
+     - Each sync event keeps the arm state of the edge that saw it
+     - ``sync_arm_window``
+   * - A commit that lowered ``FRAME_COUNT`` below the frames already run
+       left ``arm`` set
+     - medium
+     - The commit makes the busy frame the last
+     - ``commit_count_lower``
+   * - A swap request completing just after a chirp start merged with the
+       pending swap and was lost
+     - high
+     - A request belongs to the cycle of its completing edge, and only
+       requests of earlier cycles apply at a chirp start
+     - ``swap_near_start``, ``make formal`` (``imf_pd_swaps``)
+   * - A chirp-start swap became visible to the bus one PFD cycle late
+     - low
+     - The predistortion unit decides swaps from the sequencer's record of
+       the chirp-start cycle
+     - ``swap_near_start``, ``random_regress``, ``make formal``
+       (``imf_pd_swaps``)
+   * - The read data mux was timed from ``paddr_i`` with the input budget
+       and missed the slow corner before buffering
+     - low
+     - The decode runs from the address held at the setup clock
+     - ``apb_random``, ``make formal`` (``imf_regs_apb``), ``make synth``
+

@@ -213,9 +213,10 @@ until its answer and drops in the clock after it. Profiles, advance,
 calibration requests and all data are free. No property reads RAM contents,
 so the RAM arrays drop out of the model and no data path is checked.
 
-Not proved: that the read data of a table reaches the FCW, the window limits,
-the deferral of a swap requested in a chirp-start cycle, the collision flag
-and the ``swap_done`` and ``bus_touch`` pulses. ``OneSwapPerChirp_A`` follows
+Not proved here: that the read data of a table reaches the FCW, the window
+limits, and the ``swap_done`` and ``bus_touch`` pulses. The deferral of a swap
+requested in a chirp-start cycle and the collision flag are proved by
+``imf_pd_swaps``. ``OneSwapPerChirp_A`` follows
 from ``SwapAtChirpStart_A``, because a lead record holds ``chirp_start`` for
 one slot 0 only; it stays as a check of its own. The deadline holds only while no
 lead frame runs; inside a frame no bound is proved.
