@@ -278,12 +278,15 @@ package imf_cal_model_pkg;
     endfunction
 
     // Chirp of the calibrated profile starts in the output timeline, 1 when it counts
-    function bit chirp_start(int chirp);
+    function bit chirp_start(int chirp, int chirps_at_start = -1);
+      int unsigned k;
       if (state != StateCount || pass_full) return 0;
       started.push_back(chirp);
 
-      // Compare with K as the chirp is counted
-      if (started.size() >= chirps_per_pass()) pass_full = 1;
+      // Compare with K as the chirp is counted, or with the K of its start
+      k = (chirps_at_start < 0) ? chirps_per_pass() :
+          (chirps_at_start == 0) ? 1 : int'(chirps_at_start);
+      if (started.size() >= k) pass_full = 1;
       return 1;
     endfunction
 

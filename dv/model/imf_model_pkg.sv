@@ -807,7 +807,9 @@ package imf_model_pkg;
           cal.swap_applied();
         end
         CalEvChirpStart:
-        if (ev.profile == cal.cfg.profile) void'(cal.chirp_start(int'(ev.serial)));
+        // Count with the K of the output-timeline start, which the event carries
+        if (ev.profile == cal.cfg.profile)
+          void'(cal.chirp_start(int'(ev.serial), int'(ev.cfg.chirps)));
         CalEvSample: cal.sample(ev.sample);
         CalEvRampEnd: begin
           if (ev.profile != cal.cfg.profile) return;
@@ -1051,9 +1053,8 @@ package imf_model_pkg;
       imf_expect_t e;
       if (cycle < LeadD) return;
       e = ring[(cycle-LeadD)%RingSize];
-      // Count a chirp at its output-timeline start, where K is read, and end its ramp
-      // after the monitor's last sample of it
-      if (e.chirp_start) cal_post(CalEvChirpStart, now_clk, e.profile, e.serial, now_clk);
+      if (e.chirp_start)
+        cal_post(CalEvChirpStart, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
       if (e.phase == PhaseReturn && out_phase_prev == PhaseRamp)
         cal_post(CalEvRampEnd, now_clk + MonPipeLat, e.profile, e.serial, now_clk);
       out_phase_prev = e.phase;
