@@ -2,14 +2,34 @@ Known issues
 ============
 
 This list holds every test that is kept in the suite while it fails, every
-target that is missed or not yet measured, and every check that was skipped,
-each with its reason. A release needs this list free of failing tests, data
-corruption and hangs.
+target that is missed, and every check that was skipped or holds only in
+part, each with its reason. No entry is a known data corruption or hang.
 
-Failing tests
--------------
+Tests kept while they fail
+--------------------------
 
-No test in ``dv/tests/*.list`` or ``dv/unit/`` is listed as a known failure.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Status
+   * - ``cal_linearity_type2`` (``dv/tests/plant.list``)
+     - The linearity target is missed on the second plant, whose loop filter
+       integrates (type 2, third order, 1 MHz loop, 2:1 VCO gain). The rms
+       RF error over the ADC window is 1,957.9 kHz uncorrected and
+       1,946.1 kHz at chirp 31, against 100 kHz. The part that repeats from
+       chirp to chirp is about 165 kHz and the rest, 1,820 kHz rms, changes
+       from chirp to chirp. It is the modulator's quantization noise, which
+       this loop passes above its pole, and a table that learns what repeats
+       cannot remove it. The plant's filter poles follow the reference
+       design's ratio and were not tuned to the modulator.
+   * - ``cal_random`` seed 4 with ``+READ_LATENCY=2`` (``dv/unit/cal``)
+     - The run returns the bank read data two clocks after the grant, where
+       the table interface of ``pd_cal.rst`` fixes one clock. The engine's own
+       assertion ``ReadDataInTime`` fires and the written words are wrong, as
+       expected for a request outside the interface. It stays in the list as
+       a failing run because it was written as a test of the engine.
 
 Targets and checks
 ------------------
@@ -20,41 +40,59 @@ Targets and checks
 
    * - Item
      - Status
-   * - Layout of the full design
-     - ``make pnr`` has been run on ``imf_mash`` alone, which reached GDS with
-       positive setup and hold slack at both corners and no router DRC
-       violation. The full design (about 57,000 cells) has not been placed
-       and routed, so setup and hold at the slow and fast corners after
-       layout are not measured. ``make synth`` meets the clock only by the
-       synthesis tool's estimate of the layout.
-   * - Slack before buffering
-     - ``make synth`` reports a negative worst slack before repair (about
-       -108 ps, in the calibration engine's latency-correction product and
-       scale multiply). Its estimate after layout meets 2,083 ps with about
-       24 ps to spare. The margin is thin in ``imf_cal`` and ``imf_ramp``.
+   * - Layout
+     - ``make pnr`` lays out the whole design (about 61,000 cells after
+       synthesis), not unit by unit, because the router completes it in
+       about 8 to 14 minutes. The RAM macros' timing libraries carry one set
+       of figures, which both corners use. The router's own check is the only
+       DRC, because the platform has no sign-off deck for ASAP7, and no LVS
+       was run.
    * - Routed-netlist sign-off
-     - ``make equiv`` and ``make gatesim`` run on the synthesized netlist.
-       The same checks on a routed netlist, and simulation with cell
-       delays, have not been run.
+     - ``make pnr`` proves the routed netlist equal to the RTL from reset,
+       and ``make gatesim-routed`` runs ``recipe`` and the unknown-state
+       check on it. Simulation with cell delays was not run.
+   * - Synthesis margin
+     - ``make synth`` shows no negative slack before buffering, but the
+       worst paths (the CORDIC stages of ``imf_mon`` and the position add of
+       ``imf_pd``) keep only 15 to 50 ps, and the figure moved by about
+       100 ps between runs of nearly the same design.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
-       advance + 128 + T_s PFD cycles, T_s the settling time of the loop after
-       the return, which interface.rst gives as a rule for firmware under
-       "Idle and return for a valid reference". The short chirp of
-       ``cal_freeze`` (idle 200, return 32 cycles) would need 748, so the loop
-       still rings through the reference interval and the reported rms stays
-       in the MHz range. The recipe's idle of 800 cycles meets the rule for
-       its own return with 2 cycles to spare, and misses the table's worst
-       case for its range of return steps by 12.
+       advance + 128 + T_s PFD cycles, T_s the settling time of the loop
+       after the return, which ``interface.rst`` gives as a rule for
+       firmware under "Idle and return for a valid reference". The short
+       chirp of ``cal_freeze`` (idle 200, return 32 cycles) would need 748,
+       so the loop still rings through the reference interval there. The
+       recipe's idle of 800 cycles meets the rule for its own return with 2
+       cycles to spare.
    * - Calibration with a K of 1
-     - With one chirp per pass every update learns the noise of one chirp, so
-       the error wanders from chirp to chirp by about 10 kHz. The recipe's K
-       of 8 averages it out.
-   * - Formal proofs
-     - ``make formal`` proves the APB handshake of ``imf_regs`` to a bound of
-       16 clocks and the bank ownership of ``imf_pd`` and the modulator
-       invariant unbounded. The table fetch handshake of ``imf_regs`` has no
-       proof yet, and is covered by simulation assertions only.
-   * - Register file size
-     - ``imf_regs.sv`` holds slightly more than 600 lines of logic. The table
-       side is already split into ``imf_regs_tab.sv``.
+     - With one chirp per pass every update learns the noise of one chirp,
+       so the error wanders from chirp to chirp by about 10 kHz. The
+       recipe's K of 8 averages it out.
+   * - Proofs
+     - The progress proof of ``imf_cal`` bounds the stages from the K-th
+       ramp end to the report, but not the drain of the accumulator
+       pipeline, which takes the note's 16 clocks, and not the update's
+       900-clock bound, whose bounded run did not finish. Simulation checks
+       both (the engine's own testbench holds every report and update to the
+       bounds of ``interface.rst``).
+   * - Random regression
+     - ``random_regress`` keeps disables, freeze changes and commits out of
+       a closed-loop update, because the specification bounds when an update
+       reports but does not fix the clock, so the model cannot tell whether
+       the swap of an interrupted update comes. Directed tests cover those
+       cases (``cal_disable_mid``, ``cal_commit_mid``). While freeze changes
+       were let in once the engine had decided a pass, seed 6 once showed a
+       modulus one above the model's (126 against 125). It did not recur on
+       the final design and was not explained, so the restriction stays. The
+       other limits of its stimulus are listed in ``verification.rst``.
+   * - Mutants
+     - Mutant M42 survives every test and is waived with its reason in
+       ``dv/mutants/mutants.tsv``. M29 is proved equivalent.
+   * - CI time
+     - ``make ci`` takes longer than the half hour it aims at, mostly in
+       the coverage build and the mutant runs.
+   * - File sizes
+     - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
+       630 lines that are neither blank nor comments, declarations and
+       assertion tails included, and were not split further.

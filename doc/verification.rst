@@ -441,9 +441,7 @@ calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
      - 86 s
 
 The figures come from the runner on every top-level list, with two
-simulations at a time. Every seed ends with its checks passed but fails on the
-assertion ``SwapMergeFlagged_A`` of the swap unit, which the design now trips on
-bank traffic, as do ``pd_banks``, ``pd_swap_start`` and ``swap_near_start``.
+simulations at a time.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -470,7 +468,9 @@ outcome open, the stimulus stays away:
      - with ``pd_en`` clear the modulus cannot tell at which chirp an engine
        swap applied, and the model then guesses one of the two
    * - ``CAL_MIN_SAMPLES`` at least 1
-     - known issue ``cal_empty`` of the engine bench
+     - kept from the time when an empty pass with a minimum of zero updated
+       the table. The engine bench now covers that case (``cal_empty``), and
+       the restriction has not been lifted here
    * - In the closed loop, no disable or freeze toggle while a pass result
        or engine swap is outstanding, and no commit while calibration is on
      - the specification ends an update that a disable or commit cuts short
@@ -478,9 +478,8 @@ outcome open, the stimulus stays away:
        request only from above (1,029 clocks after the ramp end), so the model
        cannot tell which happened. With freeze toggles let in 129 clocks after
        a ramp end, once the engine has decided, seed 6 met a modulus mismatch
-       that has not been explained yet, so they stay out as well. A commit
-       also restarts an engine stopped by divergence in the design (known
-       issue ``cal_random`` seed 3 of the engine bench)
+       that was not reproduced on the final design and has not been
+       explained, so they stay out as well
 
 The closed-loop seeds first failed on the modulus after engine updates. The
 model had binned a monitor sample after the ramp end event of its own clock, so
@@ -488,9 +487,10 @@ a sample whose strobe was sampled at the PFD edge after the last ramp cycle
 was left out of the pass that ended there. The specification places that
 sample in the last ramp cycle, and the design bins it, so the model was
 changed. With the sample in the pass, seed 7 next met a commit after a
-divergence, which restarts the design's engine, and seed 6 a disable during an
-update, which the design obeys by writing part of the shadow bank and
-requesting no swap. Both are kept out by the closed-loop restriction above.
+divergence, which restarted the design's engine and is now fixed, and seed 6 a
+disable during an update, which the design obeys by writing part of the shadow
+bank and requesting no swap. Both stay out under the closed-loop restriction
+above.
 
 The regression found three faults, which are now fixed. Each is kept as a
 directed test of ``rand.list``, with its case as it was found. The random
@@ -792,24 +792,17 @@ and ``cal.list`` holds its tests, which ``make test`` runs as
 
    * - Test of ``cal.list``
      - Status
-   * - ``cal_random`` seeds 1, 2, 5 and 6, ``cal_limits``, ``cal_few`` seed
-       1, ``cal_diverge``, ``cal_reset``
-     - pass
-   * - ``cal_empty``, ``cal_few`` seed 2
-     - known issue: a pass with no accepted sample and ``CAL_MIN_SAMPLES`` 0
-       updates the table, where the specification discards it
-   * - ``cal_random`` seed 3
-     - known issue: a commit after a divergence starts the engine again,
-       where the specification keeps it stopped until ``CAL_CTRL.en`` is
-       cleared and set
-   * - ``cal_random`` seed 7
-     - known issue: samples of a chirp that started before a swap applied
-       are binned into the next pass when the swap applies while they are in
-       flight
+   * - ``cal_random`` seeds 1, 2, 3, 5, 6 and 7, ``cal_limits``,
+       ``cal_few``, ``cal_empty``, ``cal_diverge``, ``cal_reset``
+     - pass. Seeds 3 and 7 and ``cal_empty`` failed on earlier versions of
+       the engine (a commit restarting a stopped engine, samples in flight
+       binned across a swap, an empty pass updating the table, an update
+       started in the clock of a commit), and ``doc/design_review.rst``
+       lists each fix
    * - ``cal_random`` seed 4, ``+READ_LATENCY=2``
-     - known issue: read data two clocks after the grant fails the engine's
-       own assertion ``ReadDataInTime``, and ``doc/pd_cal.rst`` does not give
-       the read latency of the table interface
+     - known issue: read data two clocks after the grant is outside the
+       table interface, which ``doc/pd_cal.rst`` fixes at one clock, and the
+       engine's own assertion ``ReadDataInTime`` fires
 
 Coverage
 --------
