@@ -18,9 +18,10 @@ design keeps the protocol that the proofs take for granted.
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
 the units stay out of them.
 
-``make formal`` took 6 minutes 51 seconds on a shared machine, most of it in
-``imf_mash_inv`` (279 s) and ``imf_regs_apb`` (56 s). The other five proofs
-took 3 to 32 s each.
+``make formal`` runs the proofs side by side, one job per core. On an
+otherwise idle machine of 8 cores it took about 6 minutes, set by
+``imf_mash_inv`` (354 s). ``imf_regs_apb`` took 50 s and the other five 6 to
+15 s each.
 
 .. list-table::
    :header-rows: 1
