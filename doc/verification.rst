@@ -809,8 +809,10 @@ Coverage
 
 ``make coverage`` builds the top-level bench in Verilator with line, branch
 and user coverage, runs every test list in ``dv/tests/``, merges the data and
-checks the files below ``rtl/`` against 90 % of lines and branches and every
-cover point of the RTL. The rows of ``dv/coverage/exclusions.txt`` are applied
+checks the files below ``rtl/`` against 90 % of lines and branches. Every
+cover point of the RTL and of the test plan must be hit. Points are sorted by
+the type the coverage data gives them: line points, branch points (both arms
+of an ``if`` or a conditional) and user cover points. The rows of ``dv/coverage/exclusions.txt`` are applied
 first. A test that fails writes no coverage data, so a known issue also hides
 what only it reaches. ``dv/tests/cov.list`` holds directed tests for what the
 other lists miss.
@@ -823,13 +825,16 @@ other lists miss.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.5 % (956 of 971)
+     - 98.8 % (1,272 of 1,287)
    * - Branches of ``rtl/``
      - 90 %
-     - 98.3 % (169 of 172)
+     - 99.8 % (625 of 626)
    * - Cover points of ``rtl/``
      - every one
-     - 596 of 596
+     - 2 of 2
+   * - Cover points of the test plan (``dv/tests/``, ``dv/tb/``)
+     - every one
+     - 8 of 8
 
 Each exclusion is for code that cannot run once the design is elaborated and
 out of reset. A row excludes every point of the lines it matches, so a
@@ -853,20 +858,17 @@ reachable point that shares its line with an unreachable one goes with it.
    * - Checks that the integrated design never meets
      - the register block raises ``last`` to ``first`` and takes zero chirps
        as one before the sequencer and the engine see them, the pending commit
-       is clear in the clock after it applies, no frame ends before the fetch
-       of its next entry, the mean slope error cannot exceed 2^25 in a 32-bit
-       field, and a pass of at most 255 chirps of 65,535 cycles cannot fill
-       the 24-bit sample counts
+       is clear in the clock after it applies, and a pass of at most 255
+       chirps of 65,535 cycles cannot fill the 24-bit sample counts
 
 Some unreachable lines are left in the figures because their text is the
-same as a reachable line's: the body of the first-entry fetch in ``imf_seq``,
-the default arm's ``bus_done`` in ``imf_pd`` and the gain loop of
-``inverse_gain`` in ``imf_cordic``.
+same as a reachable line's: the default arm's ``bus_done`` in ``imf_pd`` and
+the gain loop of ``inverse_gain`` in ``imf_cordic``.
 
 The test plan's key scenarios are cover properties in
 ``dv/tests/cov_tests.svh``, which sample the ports and the model after every
-edge. They are not part of the check of ``rtl/``, so you read their counts in
-``merged.dat`` of the coverage folder. The tests named here also fail if their
+edge. ``make coverage`` reports them apart from the RTL's and requires each to
+be hit. The tests named here also fail if their
 scenario did not happen.
 
 .. list-table::

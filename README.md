@@ -1,5 +1,7 @@
 # Imphal-FMCW
 
+Version 1.0
+
 Imphal-FMCW is a chirp synthesizer controller for a 76 to 81 GHz imaging
 radar. It turns eight chirp profiles and a 256-entry chirp table into a
 modulus stream for the multi-modulus divider of a 19.0 to 20.25 GHz PLL
@@ -65,9 +67,11 @@ ASAP7 at 480 MHz, with a 32-bit APB4 register port.
 
 ## Build and test
 
-You need the simulator, the synthesis tool, Verilator 5.052, slang, Verible
-and SymbiYosys on `PATH`. `tools/README.rst` names the tools and versions
-and gives the command behind each target. Run the CI checks with:
+You need the simulator, the synthesis tool, the router, the equivalence
+checker, Verilator 5.052, slang, Verible and SymbiYosys on `PATH`, and the
+OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME` for layout.
+`tools/README.rst` names the tools and versions and gives the command behind
+each target. Run the CI checks with:
 
 ```
 make ci
@@ -78,16 +82,23 @@ make ci
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds, and the format check |
 | `make elab` | reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests on fixed seeds, and the register header check |
-| `make coverage` | line and branch coverage of `rtl/` from the tests, against 90% |
-| `make formal` | proofs of the properties in `formal/`, bounded or by induction |
+| `make coverage` | line and branch coverage of `rtl/` from the top-level tests, against 90%, and every cover point |
+| `make formal` | proofs of the properties in `formal/`, each also run as an assertion in every simulation |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
-| `make synth` | synthesis of the full design |
+| `make synth` | synthesis of the full design at the slow corner |
 | `make equiv` | proves the synthesized netlist equal to the RTL |
 | `make gatesim` | runs `recipe` on the synthesized netlist and checks that every control output is known after reset |
-| `make pnr` | place and route |
+| `make pnr` | synthesis, then layout of the whole design at both corners, its figures, and the proof that the routed netlist equals the RTL |
+| `make gatesim-routed` | the `gatesim` runs on the routed netlist |
 
-Builds go to `build/`. Set `BUILD` to use another folder and `JOBS` to
-limit parallel simulations.
+`make ci` runs lint, elab, formal, mutants, coverage and test. Builds go to
+`build/`. Set `BUILD` to use another folder and `JOBS` to limit parallel
+simulations.
+
+The design is laid out whole rather than unit by unit, because the router
+completes all of it (about 61,000 cells after synthesis, 7 RAM macros) in
+about 9 minutes. `make pnr PNR_TOP=<unit>` lays out a single unit from the
+same `syn/config.mk` and `syn/imf.sdc`.
 
 The C register header `sw/imf_regs.h` is generated from `rtl/imf_pkg.sv`
 by `make regs-h`, and `make test` checks that it is current.
@@ -99,19 +110,27 @@ Each figure names the make target that measured it on this design.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Sync to first chirp | 12 PFD cycles, zero variance over 1,000 frames | 12 cycles on all 1,000 frames, variance 0, sync on each of the three clocks of a PFD cycle | `test` (`sync_latency`) |
-| rms RF error over the ADC window, recipe | below 100 kHz within 32 chirps, from over 2 MHz | 7,956.6 kHz uncorrected, 53.5 kHz at chirp 31, blocks of 8 chirps stay at 52.8 to 53.9 kHz over 9 updates | `test` (`cal_linearity`, `cal_linearity_hold`) |
+| rms RF error over the ADC window, recipe plant | below 100 kHz within 32 chirps, from over 2 MHz | 7,956.6 kHz uncorrected, 53.5 kHz at chirp 31, blocks of 8 chirps stay at 52.6 to 53.9 kHz over 8 updates | `test` (`cal_linearity`, `cal_linearity_hold`) |
+| rms RF error, plant with an integrating loop filter | below 100 kHz within 32 chirps, from over 2 MHz | missed: 1,957.9 kHz uncorrected, 1,946.1 kHz at chirp 31 (see `doc/known_issues.rst`) | `test` (`cal_linearity_type2`) |
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
-| Line coverage of `rtl/` | 90% | 98.5%, every cover point of `rtl/` hit | `coverage` |
-| Branch coverage of `rtl/` | 90% | 98.3% | `coverage` |
-| Mutants | 30 killed, at most 2 waived | 28 killed, 2 proved equivalent | `mutants` |
-| Clock at the slow corner | 480 MHz (2,083 ps) | met by the layout estimate with 24 ps to spare, -108 ps before buffering | `synth` |
-| Cells | | 57,419 cells, 14,437 registers, 7 RAM macros | `synth` |
+| Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 7 seeds of 128 random frames each | `test` |
+| Line coverage of `rtl/` | 90% | 98.8% (1,272 of 1,287) | `coverage` |
+| Branch coverage of `rtl/` | 90% | 99.8% (625 of 626) | `coverage` |
+| Cover points | every cover point of `rtl/` and of the test plan | 2 of 2 in `rtl/`, 8 of 8 in the test plan | `coverage` |
+| Mutants | 30, at most 2 not killed | 28 killed, 1 proved equivalent, 1 waived with its reason | `mutants` |
+| Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +15.5 ps (`imf_mon` CORDIC stage) | `synth` |
+| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +15.5 ps, `imf_pd` +46.9 ps, `imf_regs` +78.8 ps, `imf_cal` +107.0 ps, `imf_ramp` +126.0 ps, `imf_seq`, `imf_mash` and `imf_evt` above +234.9 ps | `synth` |
+| Cells after synthesis | | 61,400 cells, 15,703 registers, 7 RAM macros | `synth` |
 | Netlist equal to RTL | proved | proved from reset | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
+| Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +293.4 ps, hold +53.4 ps; fast corner: setup +936.4 ps, hold +14.6 ps | `pnr` |
+| Routed netlist equal to RTL | proved | proved from reset, 77 s | `pnr` |
 
-The full design has not been placed and routed yet. `doc/known_issues.rst`
-lists what is open.
+`doc/known_issues.rst` lists the missed target and the checks that hold in
+part. `doc/design_review.rst` names the test or run for every review finding.
 
 ## Tools
 
