@@ -204,8 +204,9 @@ package imf_cal_model_pkg;
       return copy;
     endfunction
 
-    function int unsigned chirps_per_pass();
-      return (cfg.chirps == 0) ? 1 : cfg.chirps;
+    // Chirps of a pass for a CAL_CTRL.chirps value, where zero counts as one
+    function int unsigned chirps_per_pass(int unsigned chirps);
+      return (chirps == 0) ? 1 : chirps;
     endfunction
 
     // Start counting chirps for a new pass
@@ -284,8 +285,7 @@ package imf_cal_model_pkg;
       started.push_back(chirp);
 
       // Compare with K as the chirp is counted, or with the K of its start
-      k = (chirps_at_start < 0) ? chirps_per_pass() :
-          (chirps_at_start == 0) ? 1 : int'(chirps_at_start);
+      k = chirps_per_pass((chirps_at_start < 0) ? cfg.chirps : unsigned'(chirps_at_start));
       if (started.size() >= k) pass_full = 1;
       return 1;
     endfunction
