@@ -25,9 +25,8 @@ def describe(path):
     return name, f"{mode} to depth {depth}, bounded"
 
 
-def run_proof(args, path):
+def run_proof(args, path, name, kind):
     """Run one job and return (name, kind, ok, report lines)."""
-    name, kind = describe(path)
     log = os.path.join(args.out, f"{name}.log")
     start = time.time()
 
@@ -69,13 +68,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # Start the proofs side by side and report each as it ends
-    paths = [os.path.abspath(path) for path in args.sby_files]
-    for path in paths:
-        name, kind = describe(path)
+    proofs = [(os.path.abspath(path), *describe(path))
+              for path in args.sby_files]
+    for _, name, kind in proofs:
         print(f"formal: {name} ({kind})", flush=True)
     passed, failed = 0, 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_proof, args, path) for path in paths]
+        futures = [pool.submit(run_proof, args, *proof) for proof in proofs]
         for future in concurrent.futures.as_completed(futures):
             name, kind, ok, report = future.result()
             print("\n".join(report), flush=True)
