@@ -16,6 +16,7 @@ notes go into each unit's pipeline and timing.
    pd_cal
    mash
    mon
+   ifm
    verification
    formal
    design_review

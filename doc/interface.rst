@@ -975,3 +975,449 @@ the earlier words taken from the staging register, whatever entry they were
 written for. The staging register keeps its value, so rewriting the last word
 alone updates an entry with the staged words. Reads return the RAM of the
 shadow table, never the staging register. The staging registers reset to zero.
+
+Interference block
+------------------
+
+``imf_ifm_top`` is the second top level of the repository. It takes the 16
+receive ADC streams of the radar, finds the samples that another radar's chirp
+has corrupted, and replaces them with zero behind a raised-cosine taper
+before the range FFT sees them. It has its own APB4 port and register map,
+shares the clock of the chirp controller, and is independent of it in every
+other way. The register header is ``sw/imf_ifm_regs.h``.
+
+Clock, reset and timing words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block runs on ``clk_i`` (480 MHz) with one asynchronous active-low reset
+``rst_ni``, released synchronously. In this part, *edge t* is a rising edge
+of ``clk_i``, and a signal *at edge t* is the value that a flop clocked by
+that edge captures. A register that changes at edge t therefore shows its new
+value at edge t + 1.
+
+While ``rst_ni`` is low, ``pready_o``, ``pslverr_o``, every ``out_*`` port and
+``irq_o`` are low and no set is taken. After the reset every register holds
+its reset value, no window is open, the window queue is empty and every
+reference level is zero. A reset in mid-window loses that window and every
+window still waiting for its drain, with no ``out_last_o``. The delay line's
+RAM is not cleared, and no output ever reads a word that was not written
+after the reset. The block can be used from the first edge after the reset is
+released.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, accepted and not decoded
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero outside a completing read
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error, ``pslverr_o`` valid with ``pready_o``
+   * - ``rx_valid_i``
+     - in
+     - 1
+     - an input set is present
+   * - ``rx_first_i``, ``rx_last_i``
+     - in
+     - 1
+     - first and last set of an ADC window, valid with ``rx_valid_i``
+   * - ``rx_data_i``
+     - in
+     - 256
+     - 16 samples, two's complement, stream s in bits 16s+15:16s
+   * - ``out_valid_o``
+     - out
+     - 1
+     - an output set is present, high for one clock per set
+   * - ``out_first_o``, ``out_last_o``
+     - out
+     - 1
+     - first and last set of a window
+   * - ``out_data_o``
+     - out
+     - 256
+     - 16 repaired samples, stream s in bits 16s+15:16s
+   * - ``out_mask_o``
+     - out
+     - 16
+     - the widened mask M of each stream for this set
+   * - ``out_interfered_o``, ``out_unrepairable_o``
+     - out
+     - 1
+     - the window's summary, valid with ``out_last_o``
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the sticky flags enabled in ``IRQ_EN``, registered
+
+Every output is registered. The ``out_*`` ports other than ``out_valid_o``
+are zero while ``out_valid_o`` is low, and the summary bits are zero on every
+set but the last of a window. Neither stream has backpressure.
+
+Windows and takes
+~~~~~~~~~~~~~~~~~
+
+An ADC window is a run of input sets that starts with ``rx_first_i`` and ends
+with ``rx_last_i``. A set is *taken* when the block accepts it into the
+current window. Sets are numbered n = 0, 1, 2 and so on within their window.
+A set with ``rx_valid_i`` high at edge t is judged in this order:
+
+#. When fewer than 8 edges have passed since the last taken set (t is less
+   than the last take plus 8), the set is not taken, its ``rx_first_i`` and
+   ``rx_last_i`` are ignored, and the overrun flag is set.
+#. When ``rx_first_i`` is high, a window that is open is closed by framing:
+   its last taken set is its last set, and the framing flag is set. Then, if
+   four closed windows are waiting for their drain, the new window is refused
+   whole: none of its sets is taken, the overrun flag is set, and the block
+   drops every further set without a flag until a set with ``rx_last_i``
+   (which ends the refused window) or a set with ``rx_first_i`` (which is
+   judged afresh by these rules). Otherwise the set is taken as set 0 of a new
+   window, and the window closes at once when ``rx_last_i`` is high too.
+#. When ``rx_first_i`` is low and a window is open, the set is taken, and the
+   window closes when ``rx_last_i`` is high.
+#. When ``rx_first_i`` is low and no window is open, the set is not taken. It
+   sets the framing flag, unless a refused window is being dropped.
+
+A window *waits* from its close until its last drain tick (see below). The
+count of waiting windows for the refusal in rule 2 includes a window closed by
+framing at edge t and excludes a window whose last drain tick is at edge t.
+``STATUS.queue`` reads that count.
+
+Sets that are not taken leave every other state alone. ``rx_first_i`` and
+``rx_last_i`` are ignored while ``rx_valid_i`` is low.
+
+Delay and output timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block delays each window by exactly 64 sets, plus a fixed pipeline
+latency of P = 24 clocks. Output sets leave in the order the sets were taken,
+window after window, each exactly once. Two events send a set out:
+
+* the take of set n + 64 at edge t sends set n of the same window out, and
+  ``out_valid_o`` is high at edge t + 24,
+* a drain tick at edge u sends out the oldest set of the oldest waiting
+  window, and ``out_valid_o`` is high at edge u + 24.
+
+Drain ticks form one chain for all windows, never less than 8 edges apart. A
+waiting window receives one tick for each of its sets that has not gone out,
+which is min(length, 64). Its first tick is at the later of
+
+* its close plus 8, for a window closed by the take of its ``rx_last_i`` set,
+  or the edge of the ``rx_first_i`` set that closed it by framing,
+* the last tick of the window before it plus 8,
+
+and its further ticks follow every 8 edges. A take and a tick can fall on one
+edge. Every setting and every latency above is the same in every mode, so a
+window's output clocks follow from its take clocks alone.
+
+``out_first_o`` marks the output of set 0 and ``out_last_o`` the output of the
+window's last set. A window of one set gives one output with both marks.
+
+Detection
+~~~~~~~~~
+
+Every stream s is judged alone. For set n of a window, with x[n] the sample,
+the difference is d = x[n] - x[n-1] and its magnitude a = |d| (17 bits). The
+raw flag is
+
+    r = clip or (n >= 1 and a > ``floor`` and a x 2^10 > k x R8)
+
+where clip is |x[n]| >= ``clip`` (with |-32768| = 32768), k is
+``THRESH.k`` with two fraction bits, and R8 = floor(R / 2^15) is the
+stream's reference level truncated to 8 fraction bits.
+
+The reference level R is unsigned with 17 integer and 23 fraction bits (40
+bits). It follows the mean of a over the stream's clean sets: after set n with
+n >= 1 and r = 0,
+
+    R = R + floor((a x 2^23 - R) / 2^shift)
+
+with ``shift`` from 1 to 15. R is not changed by set 0 or by a flagged set.
+It lives across windows. It is zero after reset, and a ``ref_clear`` command
+sets the R of every stream to zero at set 0 of the window that carries it, so
+set 1 of that window is judged against R = 0.
+
+With ``detect_en`` clear no raw flag is raised, R does not change and the
+clip flag is not set by that window.
+
+Mask and weight
+~~~~~~~~~~~~~~~
+
+The flag of stream s for set n is
+
+    m = (``per_stream_en`` and r) or (``joint_en`` and c >= J)
+
+where c is the number of the set's 16 raw flags that are set. The widened mask
+M of set n is 1 when any set j of the same window with n - ``guard_post`` <=
+j <= n + ``guard_pre`` has m = 1. Both guards run from 0 to 31.
+
+The weight w is zero where M = 1. Elsewhere, with dist the distance in sets to
+the nearest set of the same window, before or after, that has M = 1,
+
+* w = C[dist x 32 / L] when dist < L,
+* w = 2^15 otherwise, or when no set of the window has M = 1.
+
+L is taken from ``MASK.taper``, codes 0 to 6 giving L = 0, 1, 2, 4, 8, 16 and
+32 (codes 0 and 1 are plain zeroing), and C is the raised cosine
+
+    C[i] = round(2^15 x (1 - cos(pi x i / 32)) / 2), i = 0 to 32,
+
+with halves rounded up. With ``repair_en`` set the output sample is
+y = floor((x x w + 2^14) / 2^15), so y = x wherever w = 2^15. With
+``repair_en`` clear y = x, while ``out_mask_o``, the counts and the summary
+are produced as usual. ``out_mask_o`` bit s is M of stream s.
+
+Window statistics and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each window and stream the block counts the sets with M = 1, in 13 bits
+that saturate at 8,191. A window is *interfered* when any count is nonzero and
+*unrepairable* when any count exceeds ``MAX_MASKED``. Both bits go out with
+``out_last_o``.
+
+In the clock in which ``out_last_o`` is high, and not before, the registers
+below already hold the window's figures:
+
+* ``WIN_COUNT`` holds the 16 counts and ``WIN_STATUS`` the window length (in
+  16 bits that saturate at 65,535) and the two bits,
+* ``WIN_STATUS.seq`` has advanced by one (modulo 256),
+* ``CNT_WINDOWS`` has advanced, and ``CNT_INTERFERED`` and
+  ``CNT_UNREPAIRABLE`` have advanced when the bit is set, each saturating at
+  2^32 - 1,
+* the window-done flag, and for an unrepairable window the unrepairable flag,
+  are set.
+
+Software that reads several snapshot registers reads ``WIN_STATUS.seq``
+before and after them to detect a snapshot in between.
+
+Settings per window
+~~~~~~~~~~~~~~~~~~~
+
+Every setting (``CTRL`` bits 3:0, ``THRESH``, ``CLIP``, ``MASK`` and
+``MAX_MASKED``) and a pending ``ref_clear`` are sampled for a window when its
+set 0 is taken, and that window uses them to its last output, even while the
+next window is being taken. A write that completes at the edge of the set 0
+take or earlier applies to that window, and a later write applies to the next
+window. A ``ref_clear`` request is pending from the completion of its write
+until the window that carries it is opened. A write of 1 that completes one
+edge after that set 0 take, or later, leaves a new request pending for the
+next window.
+
+Sticky flags and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - overrun
+     - a set is not taken because it came fewer than 8 edges after the last
+       taken set, or a window is refused
+   * - 1
+     - framing
+     - a set comes while no window is open and no refused window is being
+       dropped, or ``rx_first_i`` comes while a window is open
+   * - 2
+     - clip
+     - a sample of a taken set meets the clip test, with ``detect_en`` set
+   * - 3
+     - unrepairable
+     - a window ends unrepairable
+   * - 4
+     - window done
+     - a window's figures have been copied to the status registers
+
+A flag reads 1 from edge t + 2 for an input event (overrun or framing) at
+edge t, within 18 edges of the take for the clip flag, and in the clock of
+``out_last_o`` for the last two. Writing 1 to a bit of ``FLAGS`` clears it at
+the write's completion. When a unit sets a flag at the edge at which a write
+clears it, the flag stays set. ``irq_o`` is high from one edge after a flag
+and its ``IRQ_EN`` bit are both set until one edge after either is cleared.
+
+Bus
+~~~
+
+Every access takes exactly one wait state. With the setup phase at edge s
+(``psel_i`` high and ``penable_i`` low), ``pready_o`` is low at edge s + 1 and
+high at edge s + 2, where the access completes. A read returns the register
+values at edge s + 1. A write changes the registers at edge s + 2, so they
+show the new value from edge s + 3. ``pslverr_o`` is high with ``pready_o``
+when the access fails, and then nothing changes. An access fails when it:
+
+* addresses an unmapped word,
+* writes a read-only register (``ID``, ``STATUS``, ``WIN_*``, ``CNT_*`` and
+  ``REF_LEVEL``),
+* writes ``THRESH`` with ``shift`` = 0, or ``MASK`` with a vote J of 0 or
+  above 16, or a taper code above 6.
+
+Writes honour ``pstrb_i`` byte by byte, and the range check applies to the
+register value that the write would leave. A write with ``pstrb_i`` = 0 to a
+writable register changes nothing and succeeds. Reserved bits read 0 and are
+ignored on writes.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - a take and a drain tick at one edge
+     - both happen. The set of the tick goes out at the tick plus 24, and the
+       taken set is stored behind it
+   * - a setting written while a window is being taken or drained
+     - that window keeps its settings, the next window uses the new value
+   * - a write that completes at the edge of a set 0 take
+     - applies to the window of that set 0
+   * - ``ref_clear`` written during a window
+     - pending, carried by the next window's set 0
+   * - ``rx_first_i`` and ``rx_last_i`` on one set
+     - a window of one set, closed at its take (after a framing close of an
+       open window, if one is open)
+   * - ``rx_first_i`` while a window is open and four windows wait
+     - the open window closes by framing and counts as waiting, then the new
+       window is refused (framing and overrun flags)
+   * - a refused window
+     - none of its sets is taken or flagged, the overrun flag is set once
+   * - a set fewer than 8 edges after the last take, with ``rx_first_i`` or
+       ``rx_last_i``
+     - dropped with its marks, overrun flag, the window state is unchanged
+   * - ``CTRL.cnt_clear`` in the clock in which a window's figures are copied
+     - the counters read zero afterwards, the snapshot is taken
+   * - a unit setting a flag and a bus write clearing it at one edge
+     - the flag stays set
+   * - a read of ``WIN_*`` or ``CNT_*`` at the snapshot clock
+     - the read sees the register values at edge s + 1, old or new as the
+       snapshot clock falls
+
+Register map
+~~~~~~~~~~~~
+
+All registers are 32 bits. Fields are listed from bit 0. RW fields reset to
+the value given, others to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 68
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 0x49464D01
+   * - 0x004
+     - CTRL
+     - RW
+     - 0 ``detect_en``; 1 ``repair_en``; 2 ``per_stream_en``; 3 ``joint_en``;
+       8 ``ref_clear`` (write 1, reads 1 while pending); 9 ``cnt_clear``
+       (write 1 clears the three window counters, reads 0)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0 a window is open; 1 a refused window is being dropped; 4:2
+       ``queue``, the number of waiting windows (0 to 4)
+   * - 0x00C
+     - FLAGS
+     - W1C
+     - 0 overrun; 1 framing; 2 clip; 3 unrepairable; 4 window done
+   * - 0x010
+     - IRQ_EN
+     - RW
+     - 4:0, one enable per flag
+   * - 0x014
+     - THRESH
+     - RW
+     - 15:0 ``floor`` (reset 64); 23:16 ``k``, two fraction bits (reset 32,
+       k = 8.0); 27:24 ``shift``, 1 to 15 (reset 6)
+   * - 0x018
+     - CLIP
+     - RW
+     - 15:0 ``clip`` (reset 32,767)
+   * - 0x01C
+     - MASK
+     - RW
+     - 4:0 vote J, 1 to 16 (reset 4); 12:8 ``guard_pre`` (reset 4); 20:16
+       ``guard_post`` (reset 4); 26:24 ``taper``, 0 to 6 (reset 4, L = 8)
+   * - 0x020
+     - MAX_MASKED
+     - RW
+     - 12:0 (reset 64)
+   * - 0x030
+     - WIN_STATUS
+     - RO
+     - 15:0 window length; 16 interfered; 17 unrepairable; 31:24 ``seq``
+   * - 0x034
+     - CNT_WINDOWS
+     - RO
+     - 31:0 windows completed
+   * - 0x038
+     - CNT_INTERFERED
+     - RO
+     - 31:0 interfered windows
+   * - 0x03C
+     - CNT_UNREPAIRABLE
+     - RO
+     - 31:0 unrepairable windows
+   * - 0x040 + 4i
+     - WIN_COUNT i (i = 0 to 7)
+     - RO
+     - 12:0 count of stream 2i; 28:16 count of stream 2i + 1
+   * - 0x080 + 4s
+     - REF_LEVEL s (s = 0 to 15)
+     - RO
+     - 31:0 R bits 39:8 of stream s (17 integer, 15 fraction bits)
+
+``REF_LEVEL`` is for bring-up. While a window is taken its value may be read
+before or after the update of any set near the read.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+The reset values of ``THRESH``, ``CLIP``, ``MASK`` and ``MAX_MASKED`` are the
+recommended settings. Detection and repair are off after reset. For normal
+use write ``CTRL`` = 0x10B (``detect_en``, ``repair_en`` and ``joint_en``,
+with a ``ref_clear`` for the first window), so that a set is masked when at
+least four streams flag it together.
