@@ -71,6 +71,8 @@ module imf_ifm_mask_tb;
   int              max_gap;
   int              guard_kind;
   int              idle_pct;
+  int              framing_rate;
+  int unsigned     framings;
 
   function automatic void fail(input string message);
     errors++;
@@ -230,16 +232,29 @@ module imf_ifm_mask_tb;
       w.out_next = n - DelaySets + 1;
       take_outputs++;
     end
-    if (w.taken == w.target) begin
-      w.closed = 1'b1;
-      w.ready  = e + SetPeriod;
-      waiting.push_back(w);
-      open_window = null;
-    end
+    if (w.taken == w.target) close_window(e + SetPeriod);
+  endfunction
+
+  // Close the open window, ready for its first tick at edge ready
+  function automatic void close_window(input longint unsigned ready);
+    open_window.closed = 1'b1;
+    open_window.ready  = ready;
+    waiting.push_back(open_window);
+    open_window = null;
   endfunction
 
   // Decide the takes and ticks of edge e
   function automatic void schedule(input longint unsigned e);
+    bit framing;
+
+    // Close the open window by framing, with its first tick on this edge
+    framing = 1'b0;
+    if (e >= next_take && open_window != null && $urandom_range(999) < framing_rate) begin
+      close_window(e);
+      framing = 1'b1;
+      framings++;
+    end
+
     // Drain tick
     if (waiting.size() != 0 && e >= waiting[0].ready && e >= chain_ready) begin
       window_c w;
@@ -258,7 +273,7 @@ module imf_ifm_mask_tb;
     if (e >= next_take) begin
       bit may_take;
       if (open_window == null) begin
-        may_take = (waiting.size() < MaxWaiting) && ($urandom_range(99) >= idle_pct);
+        may_take = (waiting.size() < MaxWaiting) && (framing || $urandom_range(99) >= idle_pct);
         if (may_take) open_window = new_window();
       end else begin
         may_take = 1'b1;
@@ -345,6 +360,8 @@ module imf_ifm_mask_tb;
     min_gap       = 8;
     max_gap       = 14;
     idle_pct      = 10;
+    framing_rate  = 0;
+    framings      = 0;
 
     // Reset
     rst_n = 1'b0;
@@ -368,7 +385,8 @@ module imf_ifm_mask_tb;
         run(40000);
       end
       "mask_random": begin
-        $display("mask_random: mixed windows and settings");
+        $display("mask_random: mixed windows and settings, some closed by framing");
+        framing_rate = 8;
         run(60000);
       end
       default: fail($sformatf("unknown test %s", test_name));
@@ -377,6 +395,7 @@ module imf_ifm_mask_tb;
 
     $display("%s: %0d sets in %0d windows, %0d outputs (%0d by takes, %0d by ticks)", test_name,
              sets_taken, windows_done, dists_checked, take_outputs, ticks);
+    $display("%s: %0d windows closed by framing", test_name, framings);
     $display("%s: %0d masked stream outputs, %0d with a distance of 1 to 31", test_name,
              masked_seen, near_seen);
     if (dists_checked == 0 || masked_seen == 0 || near_seen == 0) fail("too little was checked");
