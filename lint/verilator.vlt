@@ -1,9 +1,15 @@
 `verilator_config
 
 // Package constants
-// Every unit imports the whole package, which also holds the register map
-// for software, so most units leave many of its constants unused.
+// Every unit imports the whole package of its block, which also holds the
+// register map for software, so most units leave many of its constants unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/imf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/imf_ifm_pkg.sv"
+
+// Status field name
+// The queue count of the interference status is named as its register field,
+// which is also a C++ word to the linter. The name never reaches C++ here.
+lint_off -rule SYMRSVDWORD -file "*rtl/imf_ifm_pkg.sv" -match "*'queue'*"
 
 // Assertion reset
 // The assertion macros disable on rst_ni inside a clocked property, and the
@@ -12,7 +18,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/imf_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/imf_*.sv" -match "*'rst_ni'*"
 
 // Macro black boxes
-// The stubs hold four modules in one file and declare ports only, so their
+// The stubs hold several modules in one file and declare ports only, so their
 // outputs are undriven and their inputs unread.
 lint_off -rule DECLFILENAME -file "*lint/asap7_macros.sv"
 lint_off -rule UNDRIVEN -file "*lint/asap7_macros.sv"
