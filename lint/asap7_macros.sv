@@ -44,3 +44,14 @@ module fakeram7_256x32 (
     input  logic        ce_in
 );
 endmodule
+
+(* blackbox *)
+module fakeram7_64x256 (
+    output logic [255:0] rd_out,
+    input  logic [  5:0] addr_in,
+    input  logic         we_in,
+    input  logic [255:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+endmodule

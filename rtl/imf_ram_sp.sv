@@ -82,6 +82,15 @@ module imf_ram_sp #(
         .clk    (clk_i),
         .ce_in  (req_i)
     );
+  end else if (Depth == 64 && Width == 256) begin : g_64x256
+    fakeram7_64x256 u_macro (
+        .rd_out (macro_rdata),
+        .addr_in(addr_i),
+        .we_in  (we_i),
+        .wd_in  (wdata_i),
+        .clk    (clk_i),
+        .ce_in  (req_i)
+    );
   end else begin : g_no_macro
     $fatal(1, "imf_ram_sp: no ASAP7 macro for %0d x %0d", Depth, Width);
   end
