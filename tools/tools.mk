@@ -1,5 +1,7 @@
 # Tool commands and options
 
+COMMA := ,
+
 POPPY ?= poppy
 GATESYN ?= gatesyn
 EQCHECK ?= eqcheck
@@ -34,13 +36,27 @@ RTL_LIST_REF := $(ROOT_REF)/rtl/imf.f
 TB_LIST_REF := $(ROOT_REF)/dv/tb/imf_tb.f
 PROPS_LIST_REF := $(ROOT_REF)/formal/props.f
 
+# Checked tops, each as top=file list
+IFM_TOP := imf_ifm_top
+IFM_RTL_LIST := $(IMF_ROOT)/rtl/imf_ifm.f
+CHECK_TOPS := $(TOP)=$(RTL_LIST) $(IFM_TOP)=$(IFM_RTL_LIST)
+
+# Run a command once per checked top, with $$top and $$list set, and fail
+# after all tops when any of them failed
+FOR_EACH_TOP = status=0; for pair in $(CHECK_TOPS); do \
+  top=$${pair%%=*}; list=$${pair\#*=}; \
+  $(PYTHON) $(IMF_ROOT)/scripts/flist.py --check $$list || { status=1; continue; }; \
+  echo "$(1) $$top"; echo "  $(2)"; \
+  ( $(2) ) || { echo "$(1) $$top FAILED"; status=1; }; \
+  done; exit $$status
+
 # Lint
 LINT_DIR := $(BUILD)/lint
-VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $$top \
   $(IMF_ROOT)/lint/verilator.vlt
 # Allow a default in a unique case. The units keep one so that an
 # unreachable state still has a defined next state.
-SLANG_LINT := $(SLANG) --top $(TOP) --quiet -Wextra -Werror \
+SLANG_LINT := $(SLANG) --top $$top --quiet -Wextra -Werror \
   -Wno-case-redundant-default
 
 .PHONY: lint-verilator lint-verilator-asap7 lint-slang lint-slang-asap7 \
@@ -51,20 +67,16 @@ lint: lint-verilator lint-verilator-asap7 lint-slang lint-slang-asap7 \
 	@echo "lint: all checks passed"
 
 lint-verilator: check-rtl
-	@echo "lint: verilator -Wall, simulation build"
-	$(VERILATOR_LINT) -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,lint: verilator -Wall$(COMMA) simulation build of,$(VERILATOR_LINT) -f $$list)
 
 lint-verilator-asap7: check-rtl
-	@echo "lint: verilator -Wall, ASAP7 macro build"
-	$(VERILATOR_LINT) +define+IMF_ASAP7_MACROS $(MACRO_STUBS) -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,lint: verilator -Wall$(COMMA) ASAP7 macro build of,$(VERILATOR_LINT) +define+IMF_ASAP7_MACROS $(MACRO_STUBS) -f $$list)
 
 lint-slang: check-rtl
-	@echo "lint: slang, simulation build"
-	$(SLANG_LINT) -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,lint: slang$(COMMA) simulation build of,$(SLANG_LINT) -f $$list)
 
 lint-slang-asap7: check-rtl
-	@echo "lint: slang, ASAP7 macro build"
-	$(SLANG_LINT) -D IMF_ASAP7_MACROS $(MACRO_STUBS) -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,lint: slang$(COMMA) ASAP7 macro build of,$(SLANG_LINT) -D IMF_ASAP7_MACROS $(MACRO_STUBS) -f $$list)
 
 lint-format:
 	@echo "lint: format check of rtl/"
@@ -79,7 +91,7 @@ lint-format:
 
 # Elaboration
 ELAB_DIR := $(BUILD)/elab
-GATESYN_LINT := $(GATESYN) lint --top $(TOP) --rules chip --no-latches
+GATESYN_LINT := $(GATESYN) lint --top $$top --rules chip --no-latches
 
 .PHONY: elab-sim elab-asap7
 
@@ -87,15 +99,10 @@ elab: elab-sim elab-asap7
 	@echo "elab: both builds read clean"
 
 elab-sim: check-rtl
-	@mkdir -p $(ELAB_DIR)/sim
-	@echo "elab: simulation build"
-	cd $(ELAB_DIR)/sim && $(GATESYN_LINT) -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,elab: simulation build of,mkdir -p $(ELAB_DIR)/sim/$$top && cd $(ELAB_DIR)/sim/$$top && $(GATESYN_LINT) -f $$list)
 
 elab-asap7: check-rtl
-	@mkdir -p $(ELAB_DIR)/asap7
-	@echo "elab: ASAP7 macro build"
-	cd $(ELAB_DIR)/asap7 && $(GATESYN_LINT) -D IMF_ASAP7_MACROS \
-	  --ours $(MACRO_STUBS) --empty-blackboxes -f $(RTL_LIST)
+	@$(call FOR_EACH_TOP,elab: ASAP7 macro build of,mkdir -p $(ELAB_DIR)/asap7/$$top && cd $(ELAB_DIR)/asap7/$$top && $(GATESYN_LINT) -D IMF_ASAP7_MACROS --ours $(MACRO_STUBS) --empty-blackboxes -f $$list)
 
 # Simulation
 SIM_CACHE := $(BUILD)/sim-cache
