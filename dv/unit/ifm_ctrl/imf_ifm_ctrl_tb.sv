@@ -627,7 +627,7 @@ module imf_ifm_ctrl_tb;
     end
     put_reset(at + 5, 1);
     at = put_window(at + 40, 70, Period, 1'b0) + Period;
-    put_reset(at - 2, 1);
+    put_reset(at + 1, 1);
     void'(put_window(at + 2, 10, Period, 1'b1));
   endtask
 
