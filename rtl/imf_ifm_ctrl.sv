@@ -71,6 +71,9 @@ module imf_ifm_ctrl
   logic [QueueCountW-1:0] waiting;
   logic [DrainW-1:0] frame_ticks;
   logic [DrainW-1:0] close_ticks;
+  logic [WinLenW-1:0] close_len;
+  logic [WinLenW-1:0] len_next;
+  logic [DrainW-1:0] ticks_next;
 
   // Drain chain
   logic head_pushed;
@@ -149,16 +152,22 @@ module imf_ifm_ctrl
   assign overrun_event = early || refuse;
 
   // Count the sets of the open window
+  // The length after one more take is formed from the registers alone, so
+  // that the late take decision only selects it.
+  assign len_next      = (win_len_q == LenMax) ? LenMax : win_len_q + WinLenW'(1);
+  assign ticks_next    = drain_ticks(len_next);
+
   always_comb begin
     win_len_d = win_len_q;
     if (take_first) begin
       win_len_d = WinLenW'(1);
-    end else if (take && (win_len_q != LenMax)) begin
-      win_len_d = win_len_q + WinLenW'(1);
+    end else if (take) begin
+      win_len_d = len_next;
     end
   end
 
-  assign close_ticks = drain_ticks(win_len_d);
+  assign close_len   = rx_first_i ? WinLenW'(1) : len_next;
+  assign close_ticks = rx_first_i ? DrainW'(1) : ticks_next;
   assign close_ptr   = tail_q + QueuePtrW'(framing_close);
 
   // Track the window
@@ -235,7 +244,7 @@ module imf_ifm_ctrl
       end
       if (take_close) begin
         queue_cfg_q[close_ptr]   <= win_cfg_q.out;
-        queue_len_q[close_ptr]   <= win_len_d;
+        queue_len_q[close_ptr]   <= close_len;
         queue_ticks_q[close_ptr] <= close_ticks;
       end
       if (patch_q) begin
