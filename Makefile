@@ -22,9 +22,11 @@ RTL_SOURCES := $(wildcard $(IMF_ROOT)/rtl/*.sv $(IMF_ROOT)/rtl/*.svh)
 # Unit bench post-checks, run in the folder of a passing unit test
 UNIT_POST := --post 'mash=$(PYTHON) $(IMF_ROOT)/dv/unit/mash/periodogram.py mash_modulus.txt'
 
-# Register header
+# Register headers
 REGS_H := $(IMF_ROOT)/sw/imf_regs.h
 REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_regs_h.py
+IFM_REGS_H := $(IMF_ROOT)/sw/imf_ifm_regs.h
+IFM_REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_ifm_regs_h.py
 
 # Coverage and mutants
 COVERAGE_EXCLUDE := $(IMF_ROOT)/dv/coverage/exclusions.txt
@@ -52,7 +54,7 @@ help:
 	@echo "  pnr       place and route"
 	@echo "  equiv     prove the synthesized netlist equal to the RTL"
 	@echo "  gatesim   run a test and an unknown-state check on the netlist"
-	@echo "  regs-h    regenerate sw/imf_regs.h"
+	@echo "  regs-h    regenerate sw/imf_regs.h and sw/imf_ifm_regs.h"
 
 ci: lint elab formal mutants coverage test
 
@@ -63,12 +65,14 @@ check-rtl:
 check-tb: check-rtl
 	@$(PYTHON) $(IMF_ROOT)/scripts/flist.py --check $(TB_LIST)
 
-# Register header
+# Register headers
 regs-h:
 	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H)
+	$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H)
 
 regs-h-check:
 	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check
+	$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check
 
 # Mutant table
 mutants-draw:

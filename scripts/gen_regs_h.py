@@ -129,8 +129,10 @@ def evaluate(text, values):
         base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(3).lower()]
         return int(match.group(4).replace("_", ""), base)
     expression = re.sub(r"\$clog2\(", "clog2(", text)
-    if not re.fullmatch(r"[\w\s\+\-\*\(\)]+", expression):
+    if not re.fullmatch(r"[\w\s\+\-\*/\(\)]+", expression):
         return None
+    # Divide as the package's unsigned integers do
+    expression = expression.replace("/", "//")
 
     def clog2(value):
         return max(0, (value - 1).bit_length())
@@ -165,29 +167,25 @@ def field_mask(lsb, msb):
     return ((1 << (msb - lsb + 1)) - 1) << lsb
 
 
-def build(package_path):
-    values, enums = read_package(package_path)
+def check_fields(fields, values, registers, known):
+    """Check a field table against the package: every register known, every
+    register of the package listed, widths equal to the package's, and no
+    two fields of a register overlapping. The width of a field may be a
+    package constant or an expression of them."""
     errors = []
-
-    # Check the field table against the package
-    registers = sorted((v, k) for k, v in values.items()
-                       if re.fullmatch(r"Reg[A-Z]\w*", k))
-    known = {k for _, k in registers} | {
-        k for k in values if re.fullmatch(r"Prof[A-Z]\w*", k)} | {
-        "Chirp0", "Chirp1", "Pdtab"}
-    for register, name, lsb, msb, width_name in FIELDS:
+    for register, name, lsb, msb, width_name in fields:
         if register not in known:
             errors.append(f"{register} is not in the package")
         if width_name is not None:
-            width = values.get(width_name)
+            width = evaluate(width_name, values)
             if width != msb - lsb + 1:
                 errors.append(f"{register}.{name} is {msb - lsb + 1} bits, "
                               f"package {width_name} = {width}")
     for _, register in registers:
-        if not any(f[0] == register for f in FIELDS):
+        if not any(f[0] == register for f in fields):
             errors.append(f"{register} has no field list")
     by_register = {}
-    for register, name, lsb, msb, _ in FIELDS:
+    for register, name, lsb, msb, _ in fields:
         taken = by_register.setdefault(register, 0)
         if taken & field_mask(lsb, msb):
             errors.append(f"{register}.{name} overlaps another field")
@@ -195,11 +193,28 @@ def build(package_path):
     if errors:
         raise ValueError("\n".join(errors))
 
-    lines = []
 
+def definer(lines):
+    """Return a function that appends one aligned #define to lines."""
     def define(name, value, comment=""):
         text = f"#define {name:<34s} {value}"
         lines.append(f"{text}  /* {comment} */" if comment else text)
+    return define
+
+
+def build(package_path):
+    values, enums = read_package(package_path)
+
+    # Check the field table against the package
+    registers = sorted((v, k) for k, v in values.items()
+                       if re.fullmatch(r"Reg[A-Z]\w*", k))
+    known = {k for _, k in registers} | {
+        k for k in values if re.fullmatch(r"Prof[A-Z]\w*", k)} | {
+        "Chirp0", "Chirp1", "Pdtab"}
+    check_fields(FIELDS, values, registers, known)
+
+    lines = []
+    define = definer(lines)
 
     lines += [
         "/* Imphal-FMCW register map */",
@@ -294,8 +309,9 @@ def build(package_path):
     return "\n".join(lines)
 
 
-def compile_check(text):
-    """Compile the header alone with the C compiler."""
+def compile_check(text, probe):
+    """Compile the header alone with the C compiler, with probe as one
+    expression that uses its macros."""
     compiler = shutil.which("cc") or shutil.which("gcc")
     if not compiler:
         print("no C compiler to check the header")
@@ -303,15 +319,15 @@ def compile_check(text):
     with tempfile.TemporaryDirectory() as folder:
         source = os.path.join(folder, "check.c")
         with open(source, "w") as handle:
-            handle.write(text + "\nunsigned imf_check = IMF_PDTAB(1, 7, 255)"
-                         " + IMF_CTRL_ARM_MASK;\n")
+            handle.write(f"{text}\nunsigned imf_check = {probe};\n")
         result = subprocess.run([compiler, "-std=c99", "-Wall", "-Wextra",
                                  "-Werror", "-fsyntax-only", source])
     return result.returncode == 0
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Write the C register header")
+def run(build_header, probe, description):
+    """Build a header from the package, then write it or compare it."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--pkg", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--check", action="store_true",
@@ -320,11 +336,11 @@ def main():
 
     print(f"regs: reading {args.pkg}")
     try:
-        text = build(args.pkg)
+        text = build_header(args.pkg)
     except (ValueError, KeyError) as error:
         print(f"regs: package and field list disagree:\n{error}")
         return 1
-    if not compile_check(text):
+    if not compile_check(text, probe):
         print("regs: the header does not compile")
         return 1
 
@@ -342,6 +358,11 @@ def main():
         handle.write(text)
     print(f"regs: wrote {args.out}")
     return 0
+
+
+def main():
+    return run(build, "IMF_PDTAB(1, 7, 255) + IMF_CTRL_ARM_MASK",
+               "Write the C register header")
 
 
 if __name__ == "__main__":
