@@ -113,11 +113,9 @@ module imf_ifm_regs_tb;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Register model
-  // Written field by field from the register map. It follows the bus one edge
-  // at a time: setup at s, answer in the clock before s + 2 from the state at
-  // s + 1, write at s + 2.
+  // The model is written field by field from the register map and steps once
+  // per edge. It answers an access from its state at s + 1 and writes at s + 2.
 
   logic [ 3:0] m_mode;
   logic [ 4:0] m_irq_en;
@@ -372,7 +370,6 @@ module imf_ifm_regs_tb;
       fail($sformatf("cfg max_masked %0d, model %0d", cfg.out.max_masked, m_max_masked));
   end
 
-  // ---------------------------------------------------------------------------
   // Stimulus
 
   // Edge numbers seen by the signal driven now: a value set at this negedge
@@ -617,7 +614,6 @@ module imf_ifm_regs_tb;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // Directed checks
 
   task automatic check_reset_values();
@@ -1097,7 +1093,6 @@ module imf_ifm_regs_tb;
     read_expect(AId, IdExpected, "ID after a reset in a read");
   endtask
 
-  // ---------------------------------------------------------------------------
   // Random transfers against the model
 
   task automatic random_transfers(input int count);
