@@ -28,9 +28,13 @@ class Test:
     top: str = ""
     origin: str = ""
     error: str = ""
+    bench: str = ""
+    init_module: str = ""
 
     @property
     def label(self):
+        if self.bench:
+            return f"{self.bench}/{self.name}"
         prefix = f"unit/{self.unit}/" if self.unit else ""
         return f"{prefix}{self.name}"
 
@@ -39,7 +43,7 @@ class Test:
         return f"{self.label}:{self.seed}"
 
 
-def parse_list(path, unit="", flist="", top=""):
+def parse_list(path, unit="", flist="", top="", bench="", init_module=""):
     """Read `name seed [+plusargs] [xfail] [random_init]` lines."""
     tests = []
     with open(path) as handle:
@@ -50,7 +54,7 @@ def parse_list(path, unit="", flist="", top=""):
             words = line.split()
             origin = f"{os.path.relpath(path)}:{number}"
             test = Test(name=words[0], seed=0, unit=unit, flist=flist, top=top,
-                        origin=origin)
+                        origin=origin, bench=bench, init_module=init_module)
             if len(words) < 2 or not words[1].isdigit():
                 test.error = f"{origin}: no seed"
                 tests.append(test)
@@ -100,6 +104,40 @@ def find_units(unit_root):
             tests.append(Test(name=named.group(1) if named else unit, seed=1,
                               unit=unit, flist=flist, top=top, origin=folder))
     return tests, problems
+
+
+INIT_MODULE = re.compile(r"^\s*//\s*random_init_module:\s*(\w+)")
+
+
+def find_bench(name, folder):
+    """A named bench folder holds one .f, one *_tb.sv and its test lists.
+    The first line of the .f may name the module that a random_init test
+    starts from random state, as `// random_init_module: NAME`."""
+    if not os.path.isdir(folder):
+        return [], [(name, f"no folder {folder}")]
+    flists = sorted(glob.glob(os.path.join(folder, "*.f")))
+    benches = sorted(glob.glob(os.path.join(folder, "*_tb.sv")))
+    if len(flists) != 1 or len(benches) != 1:
+        return [], [(name, f"expected one .f and one *_tb.sv in {folder}")]
+    with open(benches[0]) as handle:
+        match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
+    if not match:
+        return [], [(name, f"no module in {benches[0]}")]
+    with open(flists[0]) as handle:
+        named = INIT_MODULE.match(handle.readline())
+    init_module = named.group(1) if named else ""
+    lists = sorted(glob.glob(os.path.join(folder, "*.list")))
+    if not lists:
+        return [], [(name, f"no test list in {folder}")]
+    tests = []
+    for path in lists:
+        tests += parse_list(path, flist=flists[0], top=match.group(1),
+                            bench=name, init_module=init_module)
+    for test in tests:
+        if test.random_init and not test.error and not init_module:
+            test.error = (f"{test.origin}: random_init but {flists[0]} names "
+                          f"no random_init_module")
+    return tests, []
 
 
 def run_command(command, log_path, cwd, env, timeout):
@@ -157,6 +195,12 @@ def main():
                         help="file list of the top-level bench")
     parser.add_argument("--units", default="",
                         help="folder of unit benches")
+    parser.add_argument("--bench", action="append", default=[],
+                        help="NAME=FOLDER, one more bench folder whose tests "
+                             "are labelled NAME/test")
+    parser.add_argument("--bench-random-init", default="",
+                        help="options for a bench test from a random start "
+                             "state, with {seed} and {module}")
     parser.add_argument("--check", action="append", default=[],
                         help="NAME=COMMAND, one more check counted as a test")
     parser.add_argument("--post", action="append", default=[],
@@ -211,6 +255,16 @@ def main():
     for unit, reason in unit_problems:
         if not args.only:
             record(f"unit/{unit}", "-", False, reason, 0)
+    for item in args.bench:
+        name, _, folder = item.partition("=")
+        if not args.unit_run:
+            found, problems = [], [(name, "no --unit-run command for benches")]
+        else:
+            found, problems = find_bench(name, os.path.abspath(folder))
+        tests += found
+        for bench, reason in problems:
+            if not args.only:
+                record(bench, "-", False, reason, 0)
     if args.only:
         tests = [t for t in tests if t.label in args.only or t.key in args.only]
         missing = set(args.only) - {t.label for t in tests} - \
@@ -225,11 +279,12 @@ def main():
     if args.tb_list and not os.path.isfile(tb_list):
         bench_error = f"missing bench file list {tb_list}"
     for test in tests:
-        if not test.error and not test.unit and bench_error:
+        if not test.error and not test.unit and not test.bench and bench_error:
             test.error = bench_error
 
     # Build once
-    if args.compile and any(not t.unit and not t.error for t in tests):
+    if args.compile and any(not t.unit and not t.bench and not t.error
+                            for t in tests):
         print("compile: top-level bench", flush=True)
         log = os.path.join(args.out, "compile.log")
         code, seconds = run_command(args.compile, log, args.out, env,
@@ -238,7 +293,7 @@ def main():
               f"{seconds:.1f}s, log {log}", flush=True)
         if code != 0:
             for test in tests:
-                if not test.unit and not test.error:
+                if not test.unit and not test.bench and not test.error:
                     test.error = f"bench build failed, see {log}"
 
     posts = dict(item.split("=", 1) for item in args.post)
@@ -250,9 +305,15 @@ def main():
         log = os.path.join(folder, "run.log")
         if test.error:
             return test, False, test.error, 0.0, log
-        template = args.unit_run if test.unit else args.run
-        init = args.random_init.format(seed=test.seed) \
-            if test.random_init else ""
+        template = args.unit_run if test.unit or test.bench else args.run
+        init = ""
+        if test.random_init and test.bench:
+            if not args.bench_random_init:
+                return test, False, "no --bench-random-init template", 0.0, log
+            init = args.bench_random_init.format(seed=test.seed,
+                                                 module=test.init_module)
+        elif test.random_init:
+            init = args.random_init.format(seed=test.seed)
         command = template.format(name=test.name, seed=test.seed,
                                   seed1=test.seed + 1, dir=folder,
                                   cache=cache, init=init,
@@ -272,7 +333,7 @@ def main():
     # Run the first test of each bench alone, so later runs reuse its build
     first, rest, seen = [], [], set()
     for test in tests:
-        bench = test.unit or "top"
+        bench = test.unit or test.bench or "top"
         if bench in seen or test.error:
             rest.append(test)
         else:
