@@ -114,6 +114,8 @@ RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
 
 test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
+	  --bench ifm=$(IMF_ROOT)/dv/ifm \
+	  --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
 	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
 	  $(TEST_LISTS)
 
