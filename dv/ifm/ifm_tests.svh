@@ -291,6 +291,166 @@ task automatic test_model_regs();
 endtask
 
 //------------------------------------------------------------------------------
+// Block test helpers
+
+// Settings of the register file, as written by a test
+typedef struct {
+  logic [3:0]  modes;
+  logic [15:0] floor_value;
+  logic [7:0]  k;
+  logic [3:0]  shift;
+  logic [15:0] clip;
+  logic [4:0]  vote;
+  logic [4:0]  guard_pre;
+  logic [4:0]  guard_post;
+  logic [2:0]  taper;
+  logic [12:0] max_masked;
+} ifm_cfg_t;
+
+function automatic ifm_cfg_t default_cfg();
+  return '{4'hB, 16'd64, 8'd32, 4'd6, 16'd32767, 5'd4, 5'd4, 5'd4, 3'd4, 13'd64};
+endfunction
+
+function automatic ifm_cfg_t random_cfg();
+  ifm_cfg_t cfg;
+  cfg.modes = 4'(rnd());
+  if (rnd_range(0, 3) != 0) cfg.modes[0] = 1'b1;
+  cfg.floor_value = (rnd_range(0, 7) == 0) ? 16'(rnd()) : 16'(rnd_range(0, 200));
+  cfg.k = (rnd_range(0, 3) == 0) ? 8'(rnd()) : 8'(rnd_range(8, 64));
+  cfg.shift = 4'(rnd_range(1, 15));
+  cfg.clip = (rnd_range(0, 3) == 0) ? 16'(rnd()) : 16'(rnd_range(15000, 32768));
+  cfg.vote = 5'(rnd_range(1, 16));
+  cfg.guard_pre = 5'(rnd_range(0, 31));
+  cfg.guard_post = 5'(rnd_range(0, 31));
+  cfg.taper = 3'(rnd_range(0, 6));
+  cfg.max_masked = (rnd_range(0, 3) == 0) ? 13'(rnd()) : 13'(rnd_range(0, 40));
+  return cfg;
+endfunction
+
+task automatic write_cfg(input ifm_cfg_t cfg);
+  reg_write(IfmRegThresh, {4'd0, cfg.shift, cfg.k, cfg.floor_value});
+  reg_write(IfmRegClip, {16'd0, cfg.clip});
+  reg_write(IfmRegMask, {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0, cfg.guard_pre, 3'd0,
+                         cfg.vote});
+  reg_write(IfmRegMaxMasked, {19'd0, cfg.max_masked});
+  reg_write(IfmRegCtrl, {28'd0, cfg.modes});
+endtask
+
+// Scene of one window: a beat per stream, noise, and interference bursts
+typedef struct {
+  int                    length;
+  int                    amplitude;
+  int                    noise;
+  int                    burst_at[$];
+  int                    burst_len[$];
+  logic [NumStreams-1:0] burst_hit[$];
+  int                    burst_level[$];
+} scene_t;
+
+function automatic scene_t quiet_scene(int length);
+  scene_t scene;
+  scene.length = length;
+  scene.amplitude = 3000;
+  scene.noise = 20;
+  return scene;
+endfunction
+
+function automatic void add_burst(ref scene_t scene, input int at, input int length,
+                                  input logic [NumStreams-1:0] hit, input int level);
+  scene.burst_at.push_back(at);
+  scene.burst_len.push_back(length);
+  scene.burst_hit.push_back(hit);
+  scene.burst_level.push_back(level);
+endfunction
+
+function automatic void random_bursts(ref scene_t scene);
+  int bursts = rnd_range(0, 3);
+  for (int b = 0; b < bursts; b++) begin
+    int length = (rnd_range(0, 7) == 0) ? rnd_range(20, 100) : rnd_range(1, 12);
+    logic [NumStreams-1:0] hit = (rnd_range(0, 1) == 0) ? 16'hFFFF : 16'(rnd());
+    add_burst(scene, rnd_range(0, scene.length - 1), length, hit, rnd_range(500, 32767));
+  end
+endfunction
+
+function automatic void render(input scene_t scene, ref logic [255:0] sets[$]);
+  real phase[NumStreams];
+  real step[NumStreams];
+  for (int s = 0; s < NumStreams; s++) begin
+    phase[s] = real'(rnd() % 1000) / 100.0;
+    step[s] = 0.01 + real'(rnd() % 100) / 1000.0;
+  end
+  sets.delete();
+  for (int n = 0; n < scene.length; n++) begin
+    logic [SetW-1:0] set;
+    for (int s = 0; s < NumStreams; s++) begin
+      int value = int'(real'(scene.amplitude) * $sin(phase[s] + step[s] * real'(n)));
+      if (scene.noise > 0) value += int'(rnd() % (2 * scene.noise + 1)) - scene.noise;
+      foreach (scene.burst_at[b])
+        if (n >= scene.burst_at[b] && n < scene.burst_at[b] + scene.burst_len[b] &&
+            scene.burst_hit[b][s]) begin
+          int level = scene.burst_level[b];
+          value = ((n + s) % 2 == 0) ? level : -level;
+          if (rnd_range(0, 15) == 0) value = (rnd_range(0, 1) == 0) ? 32767 : -32768;
+        end
+      if (value > 32767) value = 32767;
+      if (value < -32768) value = -32768;
+      set[SampleW*s+:SampleW] = SampleW'(value);
+    end
+    sets.push_back(set);
+  end
+endfunction
+
+task automatic send_scene(input scene_t scene, input int spacing);
+  logic [255:0] sets[$];
+  render(scene, sets);
+  send_window(sets, spacing);
+endtask
+
+// Wait at the negedge just before edge target
+task automatic wait_edge(input longint target);
+  if (clk !== 1'b0) @(negedge clk);
+  if (edge_count >= target) tb_error($sformatf("wait_edge: edge %0d already passed", target));
+  while (edge_count < target - 1) @(negedge clk);
+endtask
+
+// Present a set at edge target
+task automatic send_set_at(input longint target, input logic [255:0] data, input bit first,
+                           input bit last);
+  wait_edge(target);
+  send_set(data, first, last);
+endtask
+
+// Write that completes at edge target
+task automatic write_at(input longint target, input logic [11:0] addr, input logic [31:0] data,
+                        output bit err);
+  wait_edge(target - 2);
+  apb_write(addr, data, err);
+endtask
+
+// Read every register; the model compares each one
+task automatic read_all();
+  logic [31:0] data;
+  bit err;
+  for (int a = 0; a < 12'h0C0; a += 4) apb_read(12'(a), data, err);
+endtask
+
+// Read the registers with a stable value, also while windows pass
+task automatic read_some(input int count);
+  logic [31:0] data;
+  bit err;
+  for (int i = 0; i < count; i++) begin
+    int a = 4 * rnd_range(0, 47);
+    apb_read(12'(a), data, err);
+  end
+endtask
+
+// Edge of the expected output of a window's last set, once it is known
+function automatic longint last_output_edge();
+  foreach (model.expected[i]) if (model.expected[i].last) return model.expected[i].edge_no;
+  return -1;
+endfunction
+
+//------------------------------------------------------------------------------
 // Block tests
 
 // One window with a burst, then the snapshot registers
@@ -303,10 +463,666 @@ task automatic test_smoke();
   wait_drained();
   reg_read(IfmRegWinStatus, data);
   check(data[15:0] == 100, $sformatf("smoke: window length %0d", data[15:0]));
-  reg_read(IfmRegCntWindows, data);
-  reg_read(IfmRegFlags, data);
-  for (int i = 0; i < IfmWinCountWords; i++) reg_read(IfmWinCount + 12'(4 * i), data);
+  read_all();
   check(outputs_checked == 100, $sformatf("smoke: %0d outputs checked", outputs_checked));
+endtask
+
+// Register reset values, strobes, and every refused access with nothing changed
+task automatic test_registers();
+  logic [31:0] data;
+  bit err;
+  read_all();
+
+  // Strobes byte by byte
+  for (int b = 0; b < 4; b++) begin
+    apb_write_strb(IfmRegThresh, 32'h0A5A_5A5A, 4'(1 << b), err);
+    apb_write_strb(IfmRegMask, 32'h0312_0A05, 4'(1 << b), err);
+    apb_write_strb(IfmRegClip, 32'hFFFF_1234, 4'(1 << b), err);
+    apb_write_strb(IfmRegMaxMasked, 32'hFFFF_FFFF, 4'(1 << b), err);
+    apb_write_strb(IfmRegIrqEn, 32'hFFFF_FFFF, 4'(1 << b), err);
+    read_all();
+  end
+  apb_write_strb(IfmRegThresh, 32'h0, 4'h0, err);
+  check(!err, "write with no strobe refused");
+
+  // Unmapped words and read-only registers
+  for (int i = 0; i < 8; i++) begin
+    logic [11:0] addr;
+    case (i)
+      0: addr = 12'h024;
+      1: addr = 12'h028;
+      2: addr = 12'h02C;
+      3: addr = 12'h060;
+      4: addr = 12'h07C;
+      5: addr = 12'h0C0;
+      6: addr = 12'h100;
+      default: addr = 12'hFFC;
+    endcase
+    apb_read(addr, data, err);
+    check(err, $sformatf("read of unmapped 0x%03h accepted", addr));
+    apb_write(addr, 32'hFFFF_FFFF, err);
+    check(err, $sformatf("write of unmapped 0x%03h accepted", addr));
+  end
+  for (int a = 0; a < 12'h0C0; a += 4) begin
+    if (model.mapped(12'(a)) && !model.writable(12'(a))) begin
+      apb_write(12'(a), 32'hFFFF_FFFF, err);
+      check(err, $sformatf("write of read-only 0x%03h accepted", a));
+      apb_write_strb(12'(a), 32'h0, 4'h0, err);
+      check(err, $sformatf("write with no strobe of read-only 0x%03h accepted", a));
+    end
+  end
+
+  // Range checks on the value a write would leave
+  apb_write(IfmRegThresh, 32'h0012_3456, err);
+  check(err, "THRESH with shift 0 accepted");
+  apb_write_strb(IfmRegThresh, 32'h0000_0000, 4'h8, err);
+  check(err, "THRESH byte 3 with shift 0 accepted");
+  apb_write(IfmRegThresh, 32'hF000_0000 | 32'h0F00_0001, err);
+  check(!err, "THRESH with reserved bits refused");
+  apb_write(IfmRegMask, 32'h0004_0400, err);
+  check(err, "MASK with vote 0 accepted");
+  apb_write(IfmRegMask, 32'h0004_0411, err);
+  check(err, "MASK with vote 17 accepted");
+  apb_write(IfmRegMask, 32'h0004_041F, err);
+  check(err, "MASK with vote 31 accepted");
+  apb_write(IfmRegMask, 32'h0704_0404, err);
+  check(err, "MASK with taper 7 accepted");
+  apb_write_strb(IfmRegMask, 32'h0000_0000, 4'h1, err);
+  check(err, "MASK byte 0 with vote 0 accepted");
+  apb_write(IfmRegMask, 32'hF8E0_E010, err);
+  check(!err, "MASK with vote 16 and reserved bits refused");
+  apb_write(IfmRegMask, 32'h0600_0001, err);
+  check(!err, "MASK with vote 1 and taper 6 refused");
+  apb_write(IfmRegCtrl, 32'hFFFF_FCF0, err);
+  check(!err, "CTRL with reserved bits refused");
+  apb_write(IfmRegFlags, 32'hFFFF_FFFF, err);
+  check(!err, "FLAGS clear refused");
+  read_all();
+endtask
+
+// Every setting at its extremes, each for a window with bursts
+task automatic run_cfg_windows(input ifm_cfg_t cfgs[$], input int length, input int spacing);
+  foreach (cfgs[i]) begin
+    scene_t scene = quiet_scene(length);
+    add_burst(scene, length / 3, 5, 16'hFFFF, 12000);
+    add_burst(scene, 2 * length / 3, 2, 16'h00F3, 30000);
+    random_bursts(scene);
+    write_cfg(cfgs[i]);
+    send_scene(scene, spacing);
+  end
+  wait_drained();
+  read_all();
+endtask
+
+task automatic test_set_detect();
+  ifm_cfg_t cfgs[$];
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.floor_value = 0;
+  cfgs.push_back(cfg);
+  cfg.floor_value = 16'hFFFF;
+  cfgs.push_back(cfg);
+  cfg = default_cfg();
+  cfg.modes = 4'b1111;
+  cfg.k = 0;
+  cfgs.push_back(cfg);
+  cfg.k = 255;
+  cfgs.push_back(cfg);
+  cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.shift = 1;
+  cfgs.push_back(cfg);
+  cfg.shift = 15;
+  cfgs.push_back(cfg);
+  cfg.shift = 6;
+  cfg.clip = 0;
+  cfgs.push_back(cfg);
+  cfg.clip = 1;
+  cfgs.push_back(cfg);
+  cfg.clip = 32767;
+  cfgs.push_back(cfg);
+  cfg.clip = 16'd32768;
+  cfgs.push_back(cfg);
+  cfg.clip = 16'hFFFF;
+  cfgs.push_back(cfg);
+  run_cfg_windows(cfgs, 90, 8);
+endtask
+
+task automatic test_set_mask();
+  ifm_cfg_t cfgs[$];
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b1011;
+  cfg.vote = 1;
+  cfgs.push_back(cfg);
+  cfg.vote = 16;
+  cfgs.push_back(cfg);
+  cfg.modes = 4'b0111;
+  for (int g = 0; g < 4; g++) begin
+    cfg.guard_pre = g[0] ? 5'd31 : 5'd0;
+    cfg.guard_post = g[1] ? 5'd31 : 5'd0;
+    cfgs.push_back(cfg);
+  end
+  cfg.guard_pre = 4;
+  cfg.guard_post = 4;
+  cfg.max_masked = 0;
+  cfgs.push_back(cfg);
+  cfg.max_masked = 13'd8191;
+  cfgs.push_back(cfg);
+  run_cfg_windows(cfgs, 120, 8);
+endtask
+
+task automatic test_set_taper();
+  ifm_cfg_t cfgs[$];
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.guard_pre = 1;
+  cfg.guard_post = 0;
+  for (int code = 0; code <= 6; code++) begin
+    cfg.taper = 3'(code);
+    cfgs.push_back(cfg);
+  end
+  run_cfg_windows(cfgs, 110, 8);
+endtask
+
+task automatic test_set_modes();
+  ifm_cfg_t cfgs[$];
+  ifm_cfg_t cfg = default_cfg();
+  for (int modes = 0; modes < 16; modes++) begin
+    cfg.modes = 4'(modes);
+    cfgs.push_back(cfg);
+  end
+  run_cfg_windows(cfgs, 70, 8);
+endtask
+
+// Bursts at a window's first and last sets, and one longer than the delay line
+task automatic test_bursts();
+  scene_t scene;
+  reg_write(IfmRegCtrl, 32'h10F);
+  scene = quiet_scene(80);
+  add_burst(scene, 0, 3, 16'hFFFF, 20000);
+  send_scene(scene, 8);
+  scene = quiet_scene(80);
+  add_burst(scene, 77, 3, 16'hFFFF, 20000);
+  send_scene(scene, 8);
+  scene = quiet_scene(40);
+  add_burst(scene, 0, 1, 16'h0F0F, 25000);
+  add_burst(scene, 39, 1, 16'hF0F0, 25000);
+  send_scene(scene, 8);
+  scene = quiet_scene(300);
+  add_burst(scene, 50, 100, 16'hFFFF, 15000);
+  add_burst(scene, 200, 70, 16'h00FF, 15000);
+  send_scene(scene, 8);
+  wait_drained();
+  read_all();
+endtask
+
+// Windows of 1, 2 and up to 65 sets
+task automatic test_short_windows();
+  int lengths[$] = '{1, 1, 2, 3, 7, 31, 32, 33, 62, 63, 64, 65, 1, 64, 1};
+  reg_write(IfmRegCtrl, 32'h10F);
+  foreach (lengths[i]) begin
+    scene_t scene = quiet_scene(lengths[i]);
+    if (i % 2 == 0) add_burst(scene, lengths[i] / 2, 2, 16'hFFFF, 20000);
+    send_scene(scene, 8 + (i % 3));
+    idle(rnd_range(0, 40));
+  end
+  wait_drained();
+  read_all();
+endtask
+
+// I1: a 100-set window, then one-set windows every 8 clocks past the refusal
+task automatic test_i1_refusal();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  longint t0;
+  int refused = 0;
+  reg_write(IfmRegCtrl, 32'h10B);
+  reg_write(IfmRegIrqEn, 32'h1F);
+  make_window(sets, 100, 30, 4, 16'hFFFF, 20000);
+  wait_edge(edge_count + 2);
+  t0 = edge_count + 1;
+  send_window(sets, 8);
+  fork
+    begin
+      for (int i = 0; i < 70; i++) send_set_at(t0 + 800 + 8 * i, quiet_set(i, 8), 1'b1, 1'b1);
+    end
+    begin
+      for (int i = 0; i < 40; i++) apb_read(IfmRegStatus, data, refused[0]);
+    end
+  join
+  wait_drained();
+  check(model.windows_refused == 60,
+        $sformatf("I1: %0d windows refused, expected 60", model.windows_refused));
+  check(out_log.size() == 100 + 10, $sformatf("I1: %0d outputs", out_log.size()));
+  for (int n = 0; n < out_log.size(); n++) begin
+    longint want;
+    if (n < 36) want = t0 + 536 + 8 * n;
+    else if (n < 100) want = t0 + 824 + 8 * (n - 36);
+    else want = t0 + 1336 + 8 * (n - 100);
+    check(out_log[n].edge_no == want,
+          $sformatf("I1: output %0d at edge %0d, expected %0d", n, out_log[n].edge_no - t0,
+                    want - t0));
+  end
+  read_all();
+endtask
+
+// I2: framing close with a full delay line, and rx_first 8 clocks after a last set
+task automatic test_i2_framing();
+  logic [255:0] sets[$];
+  reg_write(IfmRegCtrl, 32'h10F);
+
+  // Window of 90 sets without rx_last, closed by the next rx_first 8 clocks on
+  make_window(sets, 90, 85, 3, 16'hFFFF, 20000);
+  foreach (sets[n]) begin
+    send_set(sets[n], n == 0, 1'b0);
+    idle(7);
+  end
+  make_window(sets, 70, 0, 2, 16'hFFFF, 20000);
+  send_window(sets, 8);
+
+  // Window closed by rx_last, next rx_first 8 clocks after
+  make_window(sets, 64, 60, 4, 16'h00FF, 20000);
+  send_window(sets, 8);
+  make_window(sets, 64, 0, 4, 16'hFF00, 20000);
+  send_window(sets, 8);
+
+  // Short window closed by framing at once
+  make_window(sets, 5, 1, 1, 16'hFFFF, 20000);
+  foreach (sets[n]) begin
+    send_set(sets[n], n == 0, 1'b0);
+    idle(7);
+  end
+  make_window(sets, 3, 9, 0, 16'h0, 0);
+  send_window(sets, 8);
+  wait_drained();
+  check(model.framings == 2, $sformatf("I2: %0d framing events", model.framings));
+  read_all();
+endtask
+
+// I3: sustained windows at one set every 8 and every 12 clocks
+task automatic test_i3_sustained(input int spacing);
+  int windows = 60;
+  reg_write(IfmRegCtrl, 32'h10B);
+  fork
+    for (int w = 0; w < windows; w++) begin
+      scene_t scene = quiet_scene(rnd_range(1, 150));
+      random_bursts(scene);
+      send_scene(scene, spacing);
+    end
+    for (int i = 0; i < 30; i++) begin
+      idle(rnd_range(50, 400));
+      read_some(2);
+    end
+  join
+  wait_drained();
+  check(model.windows_refused == 0, "I3: a window was refused at a sustainable rate");
+  check(model.sets_sent == model.sets_taken,
+        $sformatf("I3: %0d sets taken, %0d sent", model.sets_taken, model.sets_sent));
+  read_all();
+endtask
+
+// I4: reference bootstrap from reset at shifts 1, 12 and 15
+task automatic test_i4_bootstrap();
+  logic [31:0] data;
+  int shifts[3] = '{1, 12, 15};
+  foreach (shifts[i]) begin
+    reset_dut(3);
+    reg_write(IfmRegThresh, {4'(shifts[i]), 8'd32, 16'd64});
+    reg_write(IfmRegCtrl, 32'h10F);
+    for (int w = 0; w < 4; w++) begin
+      scene_t scene = quiet_scene(100);
+      scene.noise = 40 + 200 * w;
+      if (w == 2) add_burst(scene, 50, 5, 16'hFFFF, 20000);
+      send_scene(scene, 8);
+      idle(RefSettle);
+      for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
+    end
+    wait_drained();
+  end
+endtask
+
+// Settings written during a window act at the next one, also at the set 0 edge
+task automatic test_settings_timing();
+  scene_t scene;
+  logic [255:0] sets[$];
+  bit err;
+  longint t0;
+  reg_write(IfmRegCtrl, 32'h10F);
+  for (int offset = -3; offset <= 3; offset++) begin
+    ifm_cfg_t cfg = random_cfg();
+    scene = quiet_scene(70);
+    add_burst(scene, 20, 3, 16'hFFFF, 20000);
+    random_bursts(scene);
+    render(scene, sets);
+    t0 = edge_count + 40;
+    fork
+      begin
+        wait_edge(t0);
+        send_window(sets, 8);
+      end
+      begin
+        write_at(t0 + offset, IfmRegMask, {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0,
+                                           cfg.guard_pre, 3'd0, cfg.vote}, err);
+        write_at(t0 + 60 + offset, IfmRegThresh, {4'd0, cfg.shift, cfg.k, cfg.floor_value},
+                 err);
+        write_at(t0 + 120, IfmRegCtrl, {24'd0, 4'd0, cfg.modes | 4'b0001}, err);
+        write_at(t0 + 200, IfmRegMaxMasked, {19'd0, cfg.max_masked}, err);
+        write_at(t0 + 240, IfmRegClip, {16'd0, cfg.clip}, err);
+      end
+    join
+  end
+  wait_drained();
+  read_all();
+endtask
+
+// ref_clear between windows, inside one, at the set 0 edge and one edge after
+task automatic test_ref_clear();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  bit err;
+  longint t0;
+  reg_write(IfmRegCtrl, 32'h10D);
+  for (int offset = -2; offset <= 2; offset++) begin
+    scene_t scene = quiet_scene(40);
+    scene.noise = 100;
+    render(scene, sets);
+    t0 = edge_count + 30;
+    fork
+      begin
+        wait_edge(t0);
+        send_window(sets, 8);
+      end
+      begin
+        write_at(t0 + offset, IfmRegCtrl, 32'h10F, err);
+        apb_read(IfmRegCtrl, data, err);
+        write_at(t0 + 100, IfmRegCtrl, 32'h10D, err);
+        apb_read(IfmRegCtrl, data, err);
+      end
+    join
+    idle(RefSettle);
+    for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
+  end
+  reg_write(IfmRegCtrl, 32'h107);
+  reg_write(IfmRegCtrl, 32'h107);
+  send_scene(quiet_scene(10), 8);
+  wait_drained();
+  read_all();
+endtask
+
+// Window longer than 8,191 sets, with every set masked on one stream
+task automatic test_long_window();
+  scene_t scene;
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.clip = 16'd2000;
+  write_cfg(cfg);
+  scene = quiet_scene(8300);
+  add_burst(scene, 0, 8300, 16'h0001, 3000);
+  add_burst(scene, 5000, 100, 16'hFF00, 3000);
+  set_watchdog(200_000);
+  send_scene(scene, 8);
+  wait_drained();
+  read_all();
+endtask
+
+// Input errors: spacing, framing outside and inside a window, refusal
+task automatic test_input_errors();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  reg_write(IfmRegCtrl, 32'h10B);
+  reg_write(IfmRegIrqEn, 32'h03);
+
+  // Sets closer than 8 clocks, with and without marks
+  for (int gap = 1; gap < 8; gap++) begin
+    send_set(quiet_set(0, 0), 1'b1, 1'b0);
+    idle(gap - 1);
+    send_set(quiet_set(1, 0), gap % 2 == 0, gap % 3 == 0);
+    idle(8 - gap - 1);
+    send_set(quiet_set(2, 0), 1'b0, 1'b0);
+    idle(gap - 1);
+    send_set(quiet_set(3, 0), 1'b0, 1'b1);
+    idle(7);
+    send_set(quiet_set(4, 0), 1'b0, 1'b1);
+    idle(7);
+    reg_read(IfmRegFlags, data);
+    reg_write(IfmRegFlags, 32'h1F);
+  end
+
+  // Sets outside a window
+  idle(20);
+  send_set(quiet_set(5, 0), 1'b0, 1'b0);
+  idle(7);
+  send_set(quiet_set(6, 0), 1'b0, 1'b1);
+  idle(3);
+  reg_read(IfmRegFlags, data);
+  reg_write(IfmRegFlags, 32'h02);
+
+  // rx_first inside a window, also with rx_last
+  make_window(sets, 20, 5, 2, 16'hFFFF, 20000);
+  foreach (sets[n]) begin
+    send_set(sets[n], n == 0 || n == 10, n == 15 ? 1'b0 : 1'b0);
+    idle(7);
+  end
+  send_set(quiet_set(7, 0), 1'b1, 1'b1);
+  idle(7);
+  send_set(quiet_set(8, 0), 1'b1, 1'b1);
+  idle(7);
+  wait_drained();
+  read_all();
+
+  // Refusal while windows wait, a first inside a dropped window, then recovery
+  make_window(sets, 64, 10, 2, 16'hFFFF, 20000);
+  send_window(sets, 8);
+  for (int i = 0; i < 3; i++) send_window('{quiet_set(i, 0)}, 8);
+  send_set(quiet_set(1, 0), 1'b1, 1'b0);
+  idle(7);
+  send_set(quiet_set(2, 0), 1'b0, 1'b0);
+  idle(7);
+  apb_read(IfmRegStatus, data, data[31]);
+  send_set(quiet_set(3, 0), 1'b1, 1'b0);
+  idle(7);
+  send_set(quiet_set(4, 0), 1'b0, 1'b1);
+  idle(7);
+  send_set(quiet_set(5, 0), 1'b0, 1'b0);
+  idle(7);
+  wait_drained();
+  send_window('{quiet_set(6, 0), quiet_set(7, 0)}, 8);
+  wait_drained();
+  check(model.windows_refused >= 1, "input errors: no window refused");
+  read_all();
+endtask
+
+// cnt_clear writes around the snapshot clock of a window
+task automatic test_cnt_clear();
+  logic [255:0] sets[$];
+  bit err;
+  reg_write(IfmRegCtrl, 32'h10F);
+  for (int offset = -2; offset <= 2; offset++) begin
+    longint at;
+    make_window(sets, 20, 5, 3, 16'hFFFF, 25000);
+    send_window(sets, 8);
+    at = last_output_edge();
+    while (at < 0) begin
+      @(negedge clk);
+      at = last_output_edge();
+    end
+    fork
+      write_at(at - 1 + offset, IfmRegCtrl, 32'h20F, err);
+      begin
+        wait_edge(at - 3);
+        read_some(0);
+      end
+    join
+    read_all();
+  end
+  wait_drained();
+endtask
+
+// Random windows, lengths, gaps, rates, settings and bursts
+task automatic test_random(input int windows);
+  reg_write(IfmRegCtrl, 32'h10B);
+  reg_write(IfmRegIrqEn, 32'(rnd_range(0, 31)));
+  fork
+    for (int w = 0; w < windows; w++) begin
+      int choice = rnd_range(0, 15);
+      int length = (choice < 4) ? rnd_range(1, 8) : (choice < 12) ? rnd_range(9, 140) :
+          rnd_range(140, 400);
+      int spacing = (rnd_range(0, 2) == 0) ? rnd_range(8, 20) : 8;
+      scene_t scene = quiet_scene(length);
+      logic [255:0] sets[$];
+      scene.noise = rnd_range(0, 300);
+      random_bursts(scene);
+      render(scene, sets);
+      foreach (sets[n]) begin
+        bit first = (n == 0);
+        bit last = (n == sets.size() - 1) && (rnd_range(0, 9) != 0);
+        if (rnd_range(0, 199) == 0) idle(rnd_range(1, 7));
+        send_set(sets[n], first, last);
+        if (rnd_range(0, 99) == 0) begin
+          send_set(rnd_set(), 1'(rnd()), 1'(rnd()));
+          idle(spacing - 2);
+        end else idle(spacing - 1);
+      end
+      if (rnd_range(0, 3) == 0) idle(rnd_range(0, 800));
+    end
+    for (int i = 0; i < windows; i++) begin
+      ifm_cfg_t cfg = random_cfg();
+      bit err;
+      idle(rnd_range(100, 1200));
+      case (rnd_range(0, 7))
+        0: write_cfg(cfg);
+        1: apb_write(IfmRegCtrl, {22'd0, 1'(rnd_range(0, 5) == 0), 1'(rnd_range(0, 3) == 0),
+                                  4'd0, cfg.modes}, err);
+        2: apb_write(IfmRegFlags, rnd(), err);
+        3: apb_write_strb(12'(4 * rnd_range(0, 9)), rnd(), 4'(rnd()), err);
+        default: read_some(3);
+      endcase
+    end
+  join
+  wait_drained();
+  read_all();
+  $display("RANDOM sets taken %0d sent %0d, windows %0d, refused %0d, overruns %0d, framings %0d",
+           model.sets_taken, model.sets_sent, model.windows_opened, model.windows_refused,
+           model.overruns, model.framings);
+endtask
+
+// Reset alone in mid-window and in mid-drain, then use at the first clock
+task automatic test_reset();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  bit err;
+  reg_write(IfmRegCtrl, 32'h10F);
+  make_window(sets, 150, 20, 4, 16'hFFFF, 20000);
+  sets = sets[0:99];
+  foreach (sets[n]) begin
+    send_set(sets[n], n == 0, 1'b0);
+    idle(7);
+  end
+  reset_dut(1);
+  idle(5);
+  read_all();
+  reg_write(IfmRegCtrl, 32'h10F);
+  make_window(sets, 90, 20, 4, 16'hFFFF, 20000);
+  send_window(sets, 8);
+  idle(200);
+  reset_dut(2);
+  idle(3);
+  read_all();
+  reg_write(IfmRegCtrl, 32'h10F);
+  make_window(sets, 70, 0, 4, 16'hFFFF, 20000);
+  send_window(sets, 8);
+  wait_drained();
+
+  // Input set and bus access in the first clock after the reset
+  reset_dut(3);
+  fork
+    send_window(sets, 8);
+    apb_write(IfmRegCtrl, 32'h10F, err);
+  join
+  reset_dut(2);
+  fork
+    send_window(sets, 8);
+    apb_read(IfmRegMask, data, err);
+  join
+  wait_drained();
+  read_all();
+endtask
+
+// Sustained rate over at least 1,000 windows, in runs of one window length
+task automatic test_throughput();
+  int lengths[20] = '{1, 2, 3, 5, 8, 13, 21, 34, 55, 64, 65, 90, 1, 4, 16, 40, 63, 2, 7, 30};
+  int per_length = 50;
+  longint first_edge;
+  logic [255:0] sets[$];
+  set_watchdog(2_000_000);
+  reg_write(IfmRegCtrl, 32'h10B);
+  first_edge = edge_count;
+  foreach (lengths[i]) begin
+    // Let the queue empty before a run of shorter windows, which could not keep up
+    if (i > 0 && lengths[i] < lengths[i-1]) idle(SetPeriod * DelaySets);
+    for (int w = 0; w < per_length; w++) begin
+      scene_t scene = quiet_scene(lengths[i]);
+      if (w % 3 == 0) add_burst(scene, 0, 3, 16'hFFFF, 20000);
+      render(scene, sets);
+      send_window(sets, 8);
+    end
+  end
+  wait_drained();
+  read_all();
+  check(model.sets_taken == model.sets_sent && model.windows_refused == 0 &&
+            model.overruns == 0 && outputs_checked == model.sets_taken,
+        "throughput: a set was lost or refused");
+  $display("THROUGHPUT windows %0d sets taken %0d sets out %0d in %0d clocks, refused %0d",
+           model.windows_opened, model.sets_taken, outputs_checked, edge_count - first_edge,
+           model.windows_refused);
+endtask
+
+// Take-to-output delay of every set, printed
+task automatic test_latency();
+  scene_t scene;
+  reg_write(IfmRegCtrl, 32'h10B);
+  scene = quiet_scene(1);
+  send_scene(scene, 8);
+  wait_drained();
+  $display("LATENCY one-set window: take to output %0d clocks", delay_max);
+  scene = quiet_scene(200);
+  send_scene(scene, 8);
+  wait_drained();
+  $display("LATENCY take to output: %0d to %0d clocks over %0d sets", delay_min, delay_max,
+           outputs_checked);
+  check(delay_min == Latency + SetPeriod && delay_max == DelaySets * SetPeriod + Latency,
+        "latency: delays differ from the timing rules");
+endtask
+
+// Sticky flags, the clear at the set edge, and the interrupt
+task automatic test_flags();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  bit err;
+  reg_write(IfmRegIrqEn, 32'h1F);
+  reg_write(IfmRegCtrl, 32'h10F);
+  reg_write(IfmRegMaxMasked, 0);
+  for (int offset = -1; offset <= 2; offset++) begin
+    longint at;
+    make_window(sets, 10, 3, 2, 16'hFFFF, 25000);
+    send_window(sets, 8);
+    at = last_output_edge();
+    while (at < 0) begin
+      @(negedge clk);
+      at = last_output_edge();
+    end
+    write_at(at - 1 + offset, IfmRegFlags, 32'h18, err);
+    reg_read(IfmRegFlags, data);
+    send_set(quiet_set(0, 0), 1'b0, 1'b0);
+    write_at(edge_count + 3, IfmRegFlags, 32'h02, err);
+    reg_read(IfmRegFlags, data);
+    reg_write(IfmRegFlags, 32'h1F);
+    idle(20);
+    for (int b = 0; b < 5; b++) reg_write(IfmRegIrqEn, 32'(1 << b));
+    reg_write(IfmRegIrqEn, 32'h1F);
+  end
+  wait_drained();
+  read_all();
 endtask
 
 // Dispatch
@@ -319,6 +1135,28 @@ task automatic ifm_test(input string name, output bit found);
     "model_mask": test_model_mask();
     "model_regs": test_model_regs();
     "smoke": test_smoke();
+    "registers": test_registers();
+    "set_detect": test_set_detect();
+    "set_mask": test_set_mask();
+    "set_taper": test_set_taper();
+    "set_modes": test_set_modes();
+    "bursts": test_bursts();
+    "short_windows": test_short_windows();
+    "i1_refusal": test_i1_refusal();
+    "i2_framing": test_i2_framing();
+    "i3_sustained_8": test_i3_sustained(8);
+    "i3_sustained_12": test_i3_sustained(12);
+    "i4_bootstrap": test_i4_bootstrap();
+    "settings_timing": test_settings_timing();
+    "ref_clear": test_ref_clear();
+    "long_window": test_long_window();
+    "input_errors": test_input_errors();
+    "cnt_clear": test_cnt_clear();
+    "random": test_random(40);
+    "reset": test_reset();
+    "throughput": test_throughput();
+    "latency": test_latency();
+    "flags": test_flags();
     default: found = 1'b0;
   endcase
 endtask

@@ -368,18 +368,36 @@ package imf_ifm_model_pkg;
       end
     endfunction
 
+    // Register value a write would leave, merged byte by byte
+    function logic [IfmDataW-1:0] merge(logic [IfmAddrW-1:0] addr, logic [IfmDataW-1:0] wdata,
+                                        logic [3:0] strb);
+      logic [IfmDataW-1:0] old, merged, care;
+      read_reg(addr, old, care);
+      for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
+      return merged;
+    endfunction
+
+    // Write refused by the register map or the range checks
+    function bit write_refused(logic [IfmAddrW-1:0] addr, logic [IfmDataW-1:0] wdata,
+                               logic [3:0] strb);
+      logic [IfmAddrW-1:0] word = {addr[IfmAddrW-1:2], 2'b00};
+      logic [IfmDataW-1:0] merged;
+      if (!mapped(addr) || !writable(addr)) return 1;
+      merged = merge(addr, wdata, strb);
+      if (word == IfmRegThresh && merged[27:24] == 0) return 1;
+      if (word == IfmRegMask && (merged[4:0] == 0 || merged[4:0] > 16 || merged[26:24] > 6))
+        return 1;
+      return 0;
+    endfunction
+
     // Completing write at edge now; returns the error bit
     function bit write_reg(logic [IfmAddrW-1:0] addr, logic [IfmDataW-1:0] wdata,
                            logic [3:0] strb, output bit cnt_clear);
       logic [IfmAddrW-1:0] word = {addr[IfmAddrW-1:2], 2'b00};
-      logic [IfmDataW-1:0] old, merged, care;
+      logic [IfmDataW-1:0] merged;
       cnt_clear = 0;
-      if (!mapped(addr) || !writable(addr)) return 1;
-      read_reg(addr, old, care);
-      for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
-      if (word == IfmRegThresh && merged[27:24] == 0) return 1;
-      if (word == IfmRegMask && (merged[4:0] == 0 || merged[4:0] > 16 || merged[26:24] > 6))
-        return 1;
+      if (write_refused(addr, wdata, strb)) return 1;
+      merged = merge(addr, wdata, strb);
       case (word)
         IfmRegCtrl: begin
           if (strb[0]) ctrl = wdata[3:0];
