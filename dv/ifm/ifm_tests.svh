@@ -290,6 +290,148 @@ task automatic test_model_regs();
   check(p.rdata == 32'h4946_4D01, "regs: ID");
 endtask
 
+// Scripted run of a standalone model: sets and accesses by edge
+typedef struct {
+  bit                  write;
+  logic [IfmAddrW-1:0] addr;
+  logic [IfmDataW-1:0] data;
+} probe_access_t;
+
+function automatic void probe_script(imf_ifm_model m, probe_in_t ins[$],
+                                     probe_access_t access[longint], longint last_edge,
+                                     ref imf_ifm_bus_pred_t done[longint]);
+  int i = 0;
+  for (longint t = 1; t <= last_edge; t++) begin
+    imf_ifm_rx_pins_t rx = '0;
+    imf_ifm_bus_pins_t bus = '0;
+    if (i < ins.size() && ins[i].at == t) begin
+      rx = '{1'b1, ins[i].first, ins[i].last, ins[i].data};
+      i++;
+    end
+    for (longint back = 0; back <= 2; back++)
+      if (access.exists(t - back))
+        bus = '{1'b1, back != 0, access[t-back].write, access[t-back].addr, access[t-back].data,
+                4'hF};
+    m.step(t, bus, rx);
+    if (access.exists(t - 2)) done[t-2] = m.bus_done;
+    void'(m.expected);
+  end
+endfunction
+
+function automatic probe_access_t rd(logic [IfmAddrW-1:0] addr);
+  return '{1'b0, addr, 32'd0};
+endfunction
+
+function automatic probe_access_t wr(logic [IfmAddrW-1:0] addr, logic [IfmDataW-1:0] data);
+  return '{1'b1, addr, data};
+endfunction
+
+// Flag, ref_clear, counter and status timing worked by hand
+task automatic test_model_flags();
+  for (int early = 0; early <= 1; early++) begin
+    imf_ifm_model m = new();
+    probe_in_t ins[$];
+    probe_access_t access[longint];
+    imf_ifm_bus_pred_t done[longint];
+    longint read_at = early ? 15 : 16;
+
+    // Takes at 10 and 20; the overrun at 15 reads 1 from edge 17, so from a setup at 16
+    ins.push_back('{10, 1'b1, 1'b0, flat_set(0)});
+    ins.push_back('{15, 1'b0, 1'b0, flat_set(0)});
+    ins.push_back('{20, 1'b0, 1'b0, flat_set(0)});
+    access[12] = rd(IfmRegStatus);
+    access[read_at] = rd(IfmRegFlags);
+
+    // The overrun at 25 sets the flag at 26, where a clear completes and loses
+    ins.push_back('{25, 1'b0, 1'b0, flat_set(0)});
+    access[21] = wr(IfmRegFlags, 32'h1);
+    access[24] = wr(IfmRegFlags, 32'h1);
+    access[27] = rd(IfmRegFlags);
+    access[30] = wr(IfmRegFlags, 32'h1);
+    access[33] = rd(IfmRegFlags);
+
+    // ref_clear written at edge 43 is pending until the set 0 take at 60
+    ins.push_back('{30, 1'b0, 1'b0, flat_set(0)});
+    ins.push_back('{40, 1'b0, 1'b1, flat_set(0)});
+    access[41] = wr(IfmRegCtrl, 32'h100);
+    access[44] = rd(IfmRegCtrl);
+    access[56] = rd(IfmRegCtrl);
+    access[59] = rd(IfmRegCtrl);
+    ins.push_back('{60, 1'b1, 1'b0, flat_set(0)});
+    access[62] = rd(IfmRegCtrl);
+
+    // Window 0 (4 sets) ticks at 48 to 72; framing at 70 closes window 1, and
+    // the one-set window 2 closes at once
+    ins.push_back('{70, 1'b1, 1'b1, flat_set(0)});
+    access[66] = rd(IfmRegStatus);
+    access[70] = rd(IfmRegStatus);
+    access[73] = rd(IfmRegStatus);
+    probe_script(m, ins, access, 200, done);
+
+    check(done[12].rdata == 32'h1, $sformatf("flags: STATUS 0x%0h with a window open",
+                                           done[12].rdata));
+    check(done[read_at].rdata == (early ? 32'h0 : 32'h1),
+          $sformatf("flags: FLAGS 0x%0h from the setup at %0d", done[read_at].rdata, read_at));
+    check(done[27].rdata == 32'h1, "flags: clear at the set edge cleared the flag");
+    check(done[33].rdata == 32'h0, "flags: clear after the set left the flag");
+    check(done[44].rdata == 32'h100, $sformatf("flags: CTRL 0x%0h with ref_clear pending",
+                                             done[44].rdata));
+    check(done[56].rdata == 32'h100 && done[59].rdata == 32'h100,
+          "flags: ref_clear taken before the set 0 edge");
+    check(done[62].rdata == 32'h0, "flags: ref_clear still pending after the set 0 take");
+    check(done[66].rdata == 32'h5, $sformatf("flags: STATUS 0x%0h, expected 0x5",
+                                           done[66].rdata));
+    check(done[70].rdata == 32'hC, $sformatf("flags: STATUS 0x%0h at the framing edge, expected 0xC",
+                                           done[70].rdata));
+    check(done[73].rdata == 32'h8, $sformatf("flags: STATUS 0x%0h after the last tick of window 0",
+                                           done[73].rdata));
+    check(m.framings == 1 && m.overruns == 2, "flags: framing and overrun events");
+  end
+endtask
+
+// Clip flag within 18 edges, snapshot and counters at the output of the last set
+task automatic test_model_snapshot();
+  imf_ifm_model m = new();
+  probe_in_t ins[$];
+  probe_access_t access[longint];
+  imf_ifm_bus_pred_t done[longint];
+  logic [SetW-1:0] clipped = flat_set(0);
+  m.ctrl = 4'b0101;
+  m.clip_q = 100;
+  clipped[15:0] = 16'd100;
+
+  // One-set window at 10: tick 18, output 42, snapshot copied at 41
+  ins.push_back('{10, 1'b1, 1'b1, clipped});
+  access[11] = rd(IfmRegFlags);
+  access[26] = rd(IfmRegFlags);
+  access[29] = rd(IfmRegFlags);
+  access[37] = rd(IfmRegWinStatus);
+  access[40] = rd(IfmRegWinStatus);
+  access[52] = rd(IfmRegWinStatus);
+  access[43] = rd(IfmRegCntWindows);
+  access[46] = rd(IfmWinCount);
+
+  // Second window copied at 141, with cnt_clear completing at that edge
+  ins.push_back('{110, 1'b1, 1'b1, clipped});
+  access[139] = wr(IfmRegCtrl, 32'h205);
+  access[142] = rd(IfmRegCntWindows);
+  access[145] = rd(IfmRegWinStatus);
+  probe_script(m, ins, access, 300, done);
+
+  check(done[11].care[2] == 0, "snapshot: clip flag known at edge 12");
+  check(done[26].care[2] == 0, "snapshot: clip flag known at edge 27");
+  check(done[29].care[2] == 1 && done[29].rdata[2] == 1, "snapshot: clip flag not set by edge 28");
+  check(done[37].rdata == 32'h0 && done[40].rdata == 32'h0,
+        $sformatf("snapshot: WIN_STATUS 0x%0h before the copy", done[40].rdata));
+  check(done[52].rdata == 32'h0101_0001,
+        $sformatf("snapshot: WIN_STATUS 0x%08h after the copy", done[52].rdata));
+  check(done[43].rdata == 32'd1, "snapshot: CNT_WINDOWS");
+  check(done[46].rdata == 32'h1, $sformatf("snapshot: WIN_COUNT 0 0x%0h", done[46].rdata));
+  check(done[142].rdata == 32'd0, "snapshot: cnt_clear at the copy edge left a count");
+  check(done[145].rdata == 32'h0201_0001,
+        $sformatf("snapshot: WIN_STATUS 0x%08h after the second copy", done[145].rdata));
+endtask
+
 //------------------------------------------------------------------------------
 // Block test helpers
 
@@ -1134,6 +1276,8 @@ task automatic ifm_test(input string name, output bit found);
     "model_detect": test_model_detect();
     "model_mask": test_model_mask();
     "model_regs": test_model_regs();
+    "model_flags": test_model_flags();
+    "model_snapshot": test_model_snapshot();
     "smoke": test_smoke();
     "registers": test_registers();
     "set_detect": test_set_detect();
