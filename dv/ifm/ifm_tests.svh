@@ -333,7 +333,7 @@ task automatic test_model_flags();
     probe_in_t ins[$];
     probe_access_t access[longint];
     imf_ifm_bus_pred_t done[longint];
-    longint read_at = early ? 15 : 16;
+    longint read_at = (early != 0) ? 15 : 16;
 
     // Takes at 10 and 20; the overrun at 15 reads 1 from edge 17, so from a setup at 16
     ins.push_back('{10, 1'b1, 1'b0, flat_set(0)});
@@ -370,7 +370,7 @@ task automatic test_model_flags();
 
     check(done[12].rdata == 32'h1, $sformatf("flags: STATUS 0x%0h with a window open",
                                            done[12].rdata));
-    check(done[read_at].rdata == (early ? 32'h0 : 32'h1),
+    check(done[read_at].rdata == ((early != 0) ? 32'h0 : 32'h1),
           $sformatf("flags: FLAGS 0x%0h from the setup at %0d", done[read_at].rdata, read_at));
     check(done[27].rdata == 32'h1, "flags: clear at the set edge cleared the flag");
     check(done[33].rdata == 32'h0, "flags: clear after the set left the flag");
@@ -916,7 +916,7 @@ task automatic test_i4_bootstrap();
       scene.noise = 40 + 200 * w;
       if (w == 2) add_burst(scene, 50, 5, 16'hFFFF, 20000);
       send_scene(scene, 8);
-      idle(RefSettle);
+      idle(int'(RefSettle));
       for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
     end
     wait_drained();
@@ -981,7 +981,7 @@ task automatic test_ref_clear();
         apb_read(IfmRegCtrl, data, err);
       end
     join
-    idle(RefSettle);
+    idle(int'(RefSettle));
     for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
   end
   reg_write(IfmRegCtrl, 32'h107);

@@ -5,15 +5,15 @@ package imf_ifm_model_pkg;
 
   // Signed copies of the timing words, so that sums with Never stay signed
   localparam int RefLevelWords = NumStreams;
-  localparam int TakeGap = SetPeriod;
-  localparam int OutDelay = Latency;
+  localparam longint TakeGap = SetPeriod;
+  localparam longint OutDelay = Latency;
   localparam int WindowDelay = DelaySets;
   localparam int Queue = QueueDepth;
-  localparam int InputFlagDelay = 1;
-  localparam int ClipFlagFirst = 1;
-  localparam int ClipFlagLast = 17;
-  localparam int SnapshotLead = 1;
-  localparam int RefSettle = 32;
+  localparam longint InputFlagDelay = 1;
+  localparam longint ClipFlagFirst = 1;
+  localparam longint ClipFlagLast = 17;
+  localparam longint SnapshotLead = 1;
+  localparam longint RefSettle = 32;
   localparam int CountMax = (1 << MaskCountW) - 1;
   localparam int LengthMax = (1 << WinLenW) - 1;
   localparam longint unsigned CounterMax = 64'hFFFF_FFFF;
@@ -320,8 +320,10 @@ package imf_ifm_model_pkg;
       logic [IfmAddrW-1:0] word = {addr[IfmAddrW-1:2], 2'b00};
       if (word <= IfmRegMaxMasked) return 1;
       if (word >= IfmRegWinStatus && word <= IfmRegCntUnrepairable) return 1;
-      if (word >= IfmWinCount && word < IfmWinCount + 4 * IfmWinCountWords) return 1;
-      if (word >= IfmWinRefLevel && word < IfmWinRefLevel + 4 * RefLevelWords) return 1;
+      if (int'(word) >= int'(IfmWinCount) && int'(word) < int'(IfmWinCount) + 4 * IfmWinCountWords)
+        return 1;
+      if (int'(word) >= int'(IfmWinRefLevel) && int'(word) < int'(IfmWinRefLevel) + 4 * RefLevelWords)
+        return 1;
       return 0;
     endfunction
 
@@ -361,8 +363,9 @@ package imf_ifm_model_pkg;
       else if (word >= IfmWinCount && word < IfmWinCount + 4 * IfmWinCountWords) begin
         int i = int'(word - IfmWinCount) / 4;
         data = {3'd0, snapshot.count[2*i+1], 3'd0, snapshot.count[2*i]};
-      end else if (word >= IfmWinRefLevel && word < IfmWinRefLevel + 4 * RefLevelWords) begin
-        int s = int'(word - IfmWinRefLevel) / 4;
+      end else if (int'(word) >= int'(IfmWinRefLevel) &&
+                   int'(word) < int'(IfmWinRefLevel) + 4 * RefLevelWords) begin
+        int s = (int'(word) - int'(IfmWinRefLevel)) / 4;
         data = IfmDataW'(ref_level[s] >> RefReadLsb);
         if (now - last_ref_touch < RefSettle) care = '0;
       end
@@ -473,7 +476,7 @@ package imf_ifm_model_pkg;
         copy.edge_no = out.edge_no - SnapshotLead;
         copy.snapshot.interfered = out.interfered;
         copy.snapshot.unrepairable = out.unrepairable;
-        copy.snapshot.length = (w.length > LengthMax) ? LengthMax : WinLenW'(w.length);
+        copy.snapshot.length = WinLenW'((w.length > LengthMax) ? LengthMax : w.length);
         foreach (w.count[s]) copy.snapshot.count[s] = MaskCountW'(w.count[s]);
         copy.snapshot.seq = '0;
         copies.push_back(copy);
@@ -510,7 +513,7 @@ package imf_ifm_model_pkg;
           longint a = 0;
           if (n >= 1) begin
             int p = int'($signed(w.previous[SampleW*s+:SampleW]));
-            a = longint'((x - p < 0) ? p - x : x - p);
+            a = (x < p) ? longint'(p - x) : longint'(x - p);
             if (a > longint'(det.floor) && (a << 10) > longint'(det.k) * (ref_level[s] >>> 15))
               r = 1;
           end
@@ -539,7 +542,7 @@ package imf_ifm_model_pkg;
       w.close_edge = t;
       w.ticks_left = (w.length > WindowDelay) ? WindowDelay : w.length;
       w.next_tick = start;
-      chain_end = start + TakeGap * (w.ticks_left - 1);
+      chain_end = start + TakeGap * longint'(w.ticks_left - 1);
       waiting.push_back(w);
       open = 0;
       current = null;
@@ -566,7 +569,7 @@ package imf_ifm_model_pkg;
       end
     endfunction
 
-    function void flag_input(int unsigned bit_no, longint t);
+    function void flag_input(imf_ifm_flag_e bit_no, longint t);
       flags[bit_no].raise(t + InputFlagDelay, t + InputFlagDelay);
       if (bit_no == IfmFlagOverrun) overruns++;
       else framings++;
