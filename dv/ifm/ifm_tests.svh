@@ -314,7 +314,6 @@ function automatic void probe_script(imf_ifm_model m, probe_in_t ins[$],
                 4'hF};
     m.step(t, bus, rx);
     if (access.exists(t - 2)) done[t-2] = m.bus_done;
-    void'(m.expected);
   end
 endfunction
 
@@ -1060,7 +1059,7 @@ task automatic test_input_errors();
   idle(7);
   send_set(quiet_set(2, 0), 1'b0, 1'b0);
   idle(7);
-  apb_read(IfmRegStatus, data, data[31]);
+  reg_read(IfmRegStatus, data);
   send_set(quiet_set(3, 0), 1'b1, 1'b0);
   idle(7);
   send_set(quiet_set(4, 0), 1'b0, 1'b1);
@@ -1103,7 +1102,7 @@ endtask
 // Random windows, lengths, gaps, rates, settings and bursts
 task automatic test_random(input int windows);
   reg_write(IfmRegCtrl, 32'h10B);
-  reg_write(IfmRegIrqEn, 32'(rnd_range(0, 31)));
+  reg_write(IfmRegIrqEn, rnd_range(0, 31));
   fork
     for (int w = 0; w < windows; w++) begin
       int choice = rnd_range(0, 15);
@@ -1133,7 +1132,7 @@ task automatic test_random(input int windows);
       idle(rnd_range(100, 1200));
       case (rnd_range(0, 7))
         0: write_cfg(cfg);
-        1: apb_write(IfmRegCtrl, {22'd0, 1'(rnd_range(0, 5) == 0), 1'(rnd_range(0, 3) == 0),
+        1: apb_write(IfmRegCtrl, {22'd0, rnd_range(0, 5) == 0, rnd_range(0, 3) == 0,
                                   4'd0, cfg.modes}, err);
         2: apb_write(IfmRegFlags, rnd(), err);
         3: apb_write_strb(12'(4 * rnd_range(0, 9)), rnd(), 4'(rnd()), err);
@@ -1260,7 +1259,7 @@ task automatic test_flags();
     reg_read(IfmRegFlags, data);
     reg_write(IfmRegFlags, 32'h1F);
     idle(20);
-    for (int b = 0; b < 5; b++) reg_write(IfmRegIrqEn, 32'(1 << b));
+    for (int b = 0; b < 5; b++) reg_write(IfmRegIrqEn, 1 << b);
     reg_write(IfmRegIrqEn, 32'h1F);
   end
   wait_drained();
