@@ -115,6 +115,7 @@ RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
 test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
 	  --bench ifm=$(IMF_ROOT)/dv/ifm \
+	  --bench ifm_joint=$(IMF_ROOT)/dv/ifm_joint \
 	  --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
 	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
 	  $(TEST_LISTS)
