@@ -140,7 +140,8 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   real worst_removal;
   real worst_strict;
   real sum_repair;
-  real sum_removal;
+  real sum_burst;
+  real sum_residual;
 
   windows = SceneWindows;
   void'($value$plusargs("SCENE_WINDOWS=%d", windows));
@@ -174,7 +175,8 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   worst_removal = 1.0e9;
   worst_strict = 1.0e9;
   sum_repair = 0.0;
-  sum_removal = 0.0;
+  sum_burst = 0.0;
+  sum_residual = 0.0;
   repair_misses = 0;
   unrepaired_misses = 0;
   removal_misses = 0;
@@ -184,16 +186,16 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
     scene.draw(w);
     scene.clean_window(input_clean);
     scene.interfered_window(input_interfered);
-    clean_win = clean_out[base+:SceneSets];
-    repaired_win = repaired_out[base+:SceneSets];
-    window_mask = repaired_mask[base+:SceneSets];
+    clean_win = clean_out[base:base+SceneSets-1];
+    repaired_win = repaired_out[base:base+SceneSets-1];
+    window_mask = repaired_mask[base:base+SceneSets-1];
     masked_sets = 0;
     foreach (window_mask[n]) if (window_mask[n] != '0) masked_sets++;
     for (int unsigned n = base; n < base + SceneSets; n++) if (clean_mask[n] != '0) clean_masked++;
 
     // Compare the range-spectrum floors
     if (judge_repair) begin
-      unrepaired_win = unrepaired_out[base+:SceneSets];
+      unrepaired_win = unrepaired_out[base:base+SceneSets-1];
       floor_clean = spectrum_floor_db(clean_win);
       floor_repaired = spectrum_floor_db(repaired_win);
       floor_unrepaired = spectrum_floor_db(unrepaired_win);
@@ -217,13 +219,14 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
     residual_strict = energy(repaired_win, clean_win, scene.burst_first, scene.burst_last);
     removal = power_db(burst_energy) - power_db(residual);
     removal_strict = power_db(burst_energy) - power_db(residual_strict);
-    sum_removal += removal;
+    sum_burst += burst_energy;
+    sum_residual += residual;
     if (removal < worst_removal) worst_removal = removal;
     if (removal_strict < worst_strict) worst_strict = removal_strict;
     if (removal < RemovalMinDb) removal_misses++;
 
     if (judge_repair)
-      $display("scene: window %0d burst sets %0d..%0d, masked sets %0d, floor %.2f dB, repaired %+.2f dB, unrepaired %+.2f dB, removal %.1f dB",
+      $display("scene: window %0d burst sets %0d..%0d, masked sets %0d, floor %.2f dB, repaired %.2f dB, unrepaired %.2f dB, removal %.1f dB",
                w, scene.burst_first, scene.burst_last, masked_sets, floor_clean, rise_repaired,
                rise_unrepaired, removal);
     else
@@ -233,9 +236,9 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
 
   // Report and judge the figures
   if (judge_repair) begin
-    $display("FIGURE repair: floor rise after repair worst %+.2f dB, mean %+.2f dB (limit %+.1f dB), %0d of %0d windows over",
+    $display("FIGURE repair: floor rise after repair worst %.2f dB, mean %.2f dB (limit %.1f dB), %0d of %0d windows over",
              worst_repair, sum_repair / windows, RepairLimitDb, repair_misses, windows);
-    $display("FIGURE repair: floor rise without repair lowest %+.2f dB (at least %+.1f dB), %0d of %0d windows under",
+    $display("FIGURE repair: floor rise without repair lowest %.2f dB (at least %.1f dB), %0d of %0d windows under",
              worst_unrepaired, UnrepairedMinDb, unrepaired_misses, windows);
     $display("FIGURE repair: %0d masked sets in the measured clean windows", clean_masked);
     check(clean_masked == 0, "repair: the clean reference windows carry a mask");
@@ -247,8 +250,9 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
                     repair_misses, RepairLimitDb));
   end
   if (judge_removal) begin
-    $display("FIGURE removal: burst energy removed worst %.1f dB, mean %.1f dB (at least %.1f dB), %0d of %0d bursts under",
-             worst_removal, sum_removal / windows, RemovalMinDb, removal_misses, windows);
+    $display("FIGURE removal: burst energy removed worst %.1f dB, over all bursts %.1f dB (at least %.1f dB), %0d of %0d bursts under",
+             worst_removal, power_db(sum_burst) - power_db(sum_residual), RemovalMinDb,
+             removal_misses, windows);
     $display("FIGURE removal: output minus clean output, worst %.1f dB (not judged)", worst_strict);
     check(removal_misses == 0, $sformatf("removal: %0d bursts with less than %.1f dB removed",
                                          removal_misses, RemovalMinDb));

@@ -1,7 +1,5 @@
 // Chirp controller and interference block testbench
 
-`timescale 1ns / 1ps
-
 module imf_ifm_joint_tb;
   import imf_ifm_pkg::*;
   import imf_ifm_model_pkg::*;
@@ -249,7 +247,7 @@ module imf_ifm_joint_tb;
     chirp_write(base + imf_pkg::ProfStart, {1'b0, StartWord});
     chirp_write(base + imf_pkg::ProfSlope, Slope);
     chirp_write(base + imf_pkg::ProfTiming, {16'(RampLen), 16'(IdleLen)});
-    chirp_write(base + imf_pkg::ProfReturn, 32'(ReturnLen));
+    chirp_write(base + imf_pkg::ProfReturn, ReturnLen);
     chirp_write(base + imf_pkg::ProfRetStep, 32'(span / (ReturnLen - 1) + 1));
     chirp_write(base + imf_pkg::ProfAdc, {16'(AdcLen), 16'(AdcStart)});
     chirp_write(base + imf_pkg::ProfTx, 32'h0000_0001);
@@ -258,7 +256,7 @@ module imf_ifm_joint_tb;
     chirp_write(imf_pkg::WinChirp + 4, 32'd0);
     for (int w = 0; w < 4; w++) chirp_write(imf_pkg::WinPcode + ChirpAddrW'(4 * w), 32'd0);
     chirp_write(imf_pkg::RegFrameRange, 32'd0);
-    chirp_write(imf_pkg::RegFrameLoops, 32'(Chirps));
+    chirp_write(imf_pkg::RegFrameLoops, Chirps);
     chirp_write(imf_pkg::RegFrameCount, 32'd1);
     chirp_write(imf_pkg::RegCalAdvance, 32'd0);
 
@@ -283,7 +281,6 @@ module imf_ifm_joint_tb;
   set_t held_data;
   int unsigned set_index = 0;
   int unsigned chirp_index = 0;
-  bit adc_seen = 1'b0;
 
   always @(negedge clk) begin
     rx_valid = 1'b0;
