@@ -112,7 +112,10 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   set_t input_interfered[$];
   set_t clean_weighted[$];
   logic [NumStreams-1:0] window_mask[$];
+  logic [NumStreams-1:0] ideal_mask[$];
+  set_t ideal_win[$];
   sample_row_t weight[$];
+  sample_row_t ideal_weight[$];
   logic [IfmDataW-1:0] mask_reg;
   int unsigned windows;
   int unsigned total;
@@ -140,6 +143,8 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   real worst_removal;
   real worst_strict;
   real sum_repair;
+  real rise_ideal;
+  real worst_ideal;
   real sum_burst;
   real sum_residual;
 
@@ -175,6 +180,7 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   worst_removal = 1.0e9;
   worst_strict = 1.0e9;
   sum_repair = 0.0;
+  worst_ideal = -1.0e9;
   sum_burst = 0.0;
   sum_residual = 0.0;
   repair_misses = 0;
@@ -202,6 +208,18 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
       rise_repaired = floor_repaired - floor_clean;
       rise_unrepaired = floor_unrepaired - floor_clean;
       sum_repair += rise_repaired;
+
+      // Repair with the burst's own sets flagged, as a bound for the scene
+      ideal_mask.delete();
+      for (int n = 0; n < SceneSets; n++)
+        ideal_mask.push_back((n + int'(mask_reg[20:16]) >= int'(scene.burst_first) &&
+                              n <= int'(scene.burst_last) + int'(mask_reg[12:8])) ? '1 : '0);
+      repair_weights(ideal_mask, taper, ideal_weight);
+      ideal_win.delete();
+      foreach (input_interfered[n])
+        ideal_win.push_back(apply_weight(input_interfered[n], ideal_weight[n]));
+      rise_ideal = spectrum_floor_db(ideal_win) - floor_clean;
+      if (rise_ideal > worst_ideal) worst_ideal = rise_ideal;
       if (rise_repaired > worst_repair) worst_repair = rise_repaired;
       if (rise_unrepaired < worst_unrepaired) worst_unrepaired = rise_unrepaired;
       if (rise_repaired > RepairLimitDb) repair_misses++;
@@ -241,6 +259,8 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
     $display("FIGURE repair: floor rise without repair lowest %.2f dB (at least %.1f dB), %0d of %0d windows under",
              worst_unrepaired, UnrepairedMinDb, unrepaired_misses, windows);
     $display("FIGURE repair: %0d masked sets in the measured clean windows", clean_masked);
+    $display("FIGURE repair: floor rise with exactly the burst's sets flagged worst %.2f dB (not judged)",
+             worst_ideal);
     check(clean_masked == 0, "repair: the clean reference windows carry a mask");
     check(unrepaired_misses == 0,
           $sformatf("repair: %0d windows whose interference raises the floor less than %.1f dB",
