@@ -243,8 +243,8 @@ module imf_ifm_detect
       above_level = ProductW'({mag3_q[lane], {(KFracW + RefCmpFracW) {1'b0}}}) > product3_q[lane];
       raw[lane] = tag3_q.det.detect_en
                 && (clip3_q[lane] || (!tag3_q.first && above_floor3_q[lane] && above_level));
-      ref_we[lane] = valid3_q && tag3_q.det.detect_en
-                   && (tag3_q.first ? tag3_q.det.ref_clear : !raw[lane]);
+      ref_we[lane] = valid3_q
+                   && (tag3_q.first ? tag3_q.det.ref_clear : tag3_q.det.detect_en && !raw[lane]);
       {ref_low_carry[lane], ref_low[lane]} = (HalfW + 1)'(level_sum3_q[lane][HalfW-1:0])
                                            + (HalfW + 1)'(level_carry3_q[lane][HalfW-1:0])
                                            + (HalfW + 1)'(exact3_q[lane]);

@@ -94,13 +94,12 @@ module imf_ifm_detect_tb;
     level8  = model_ref[stream] / (longint'(1) << 15);
     raw     = clipped || (det.detect_en && !first && a > longint'(det.floor)
                           && a * 1024 > longint'(det.k) * level8);
-    if (det.detect_en) begin
-      if (first) begin
-        if (det.ref_clear) model_ref[stream] = 0;
-      end else if (!raw) begin
-        model_ref[stream] = model_ref[stream]
-                          + floor_div(a * (longint'(1) << 23) - model_ref[stream], int'(det.shift));
-      end
+    // A ref_clear empties the level even in a window with detect_en clear
+    if (first) begin
+      if (det.ref_clear) model_ref[stream] = 0;
+    end else if (det.detect_en && !raw) begin
+      model_ref[stream] = model_ref[stream]
+                        + floor_div(a * (longint'(1) << 23) - model_ref[stream], int'(det.shift));
     end
     model_prev[stream] = sample;
     return raw;
@@ -339,10 +338,14 @@ module imf_ifm_detect_tb;
       drive_set(samples, n == 0, n, det, mask, 8);
     end
 
-    $display("detect_cases: detect_en off with ref_clear keeps every level");
+    $display("detect_cases: detect_en off, with and without ref_clear");
+    det.detect_en = 1'b1;
+    det.ref_clear = 1'b0;
+    run_window(10, det, 300, 0, 8, 9);
     det.detect_en = 1'b0;
-    det.ref_clear = 1'b1;
     det.clip      = '0;
+    run_window(10, det, 3000, 5, 8, 9);
+    det.ref_clear = 1'b1;
     run_window(10, det, 3000, 5, 8, 9);
 
     $display("detect_cases: ref_clear with detection on, windows of one set");
