@@ -8,7 +8,7 @@ SIGNOFF_CELL_LIBS = $(addprefix $(SIGNOFF_LIB_DIR)/, \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SIGNOFF_MACROS := fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32
+SIGNOFF_MACROS := fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256
 SIGNOFF_MACRO_LIBS = $(patsubst %,$(SIGNOFF_LIB_DIR)/%.lib,$(SIGNOFF_MACROS))
 
 # eqcheck works in EQCHECK_DIR and reads its inputs from in/ below it

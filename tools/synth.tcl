@@ -40,7 +40,7 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macros {fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32}
+set macros {fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256}
 
 foreach lib $cell_libs {
   read_liberty $lib

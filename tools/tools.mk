@@ -39,7 +39,7 @@ PROPS_LIST_REF := $(ROOT_REF)/formal/props.f
 # Checked tops, each as top=file list
 IFM_TOP := imf_ifm_top
 IFM_RTL_LIST := $(IMF_ROOT)/rtl/imf_ifm.f
-CHECK_TOPS := $(TOP)=$(RTL_LIST) $(IFM_TOP)=$(IFM_RTL_LIST)
+CHECK_TOPS := imf_top=$(IMF_ROOT)/rtl/imf.f $(IFM_TOP)=$(IFM_RTL_LIST)
 
 # Run a command once per checked top, with $$top and $$list set, and fail
 # after all tops when any of them failed
@@ -117,13 +117,12 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
 RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
 RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
   --random-init '$(SIM_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
-  --units $(UNIT_DIR) $(UNIT_POST) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+  --units $(UNIT_DIR) $(UNIT_POST) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  --bench ifm=$(IMF_ROOT)/dv/ifm --bench ifm_joint=$(IMF_ROOT)/dv/ifm_joint \
+  --bench-random-init '--two-state=random:{seed} --two-state-module {module}'
 
 test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
-	  --bench ifm=$(IMF_ROOT)/dv/ifm \
-	  --bench ifm_joint=$(IMF_ROOT)/dv/ifm_joint \
-	  --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
 	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
 	  --check 'ifm_regs_h=$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check' \
 	  $(TEST_LISTS)
@@ -168,7 +167,8 @@ formal:
 	  --jobs $(NPROC) --out $(FORMAL_DIR) $(SBY_FILES)
 
 # Mutants
-MUTANT_BUILD_CHECK := $(SLANG) --top $(TOP) --quiet -f $(RTL_LIST_REF)
+MUTANT_BUILD_CHECK := $(SLANG) --top imf_top --quiet -f $(RTL_LIST_REF) \
+  && $(SLANG) --top $(IFM_TOP) --quiet -f $(ROOT_REF)/rtl/imf_ifm.f
 
 mutants:
 	$(PYTHON) $(IMF_ROOT)/scripts/mutants_run.py --root $(IMF_ROOT) \
