@@ -10,9 +10,11 @@ TEST_TIMEOUT ?= 1800
 COVERAGE_MIN ?= 90
 
 # Design and bench
-TOP := imf_top
+# TOP picks the block that synthesis, layout and sign-off build: imf_top,
+# the chirp controller, or imf_ifm_top, the interference block
+TOP ?= imf_top
 TB_TOP := imf_tb
-RTL_LIST := $(IMF_ROOT)/rtl/imf.f
+RTL_LIST := $(IMF_ROOT)/rtl/$(if $(filter imf_ifm_top,$(TOP)),imf_ifm.f,imf.f)
 TB_LIST := $(IMF_ROOT)/dv/tb/imf_tb.f
 TEST_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/tests/*.list))
 UNIT_DIR := $(IMF_ROOT)/dv/unit

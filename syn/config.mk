@@ -29,7 +29,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros
-IMF_MACROS = fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32
+IMF_MACROS = fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach macro,$(IMF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(IMF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
