@@ -11,7 +11,10 @@ import sys
 import tempfile
 
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
-SKIP_FILES = {"imf_pkg.sv", "imf_top.sv"}
+SKIP_FILES = {"imf_pkg.sv", "imf_top.sv", "imf_ifm_pkg.sv", "imf_ifm_top.sv"}
+# Each block draws its own rows: the interference block from its files,
+# the chirp controller from the rest
+BLOCK_PREFIX = {"ifm": "imf_ifm_"}
 SEED = "imphal-fmcw-mutants"
 REMOVED = "removed"
 
@@ -112,12 +115,21 @@ DATA_OPS = [op_swap_add, op_constant, op_bitwise, op_drop_term, op_compare,
             op_logic, op_drop_not]
 
 
-def candidates(rtl):
-    """Return (control, datapath) lines as (file, number, text)."""
+def block_of(file):
+    """The block that a file of rtl/ belongs to."""
+    name = os.path.basename(file)
+    for block, prefix in BLOCK_PREFIX.items():
+        if name.startswith(prefix):
+            return block
+    return "chirp"
+
+
+def candidates(rtl, block):
+    """Return (control, datapath) lines of one block as (file, number, text)."""
     control, data = [], []
     for path in sorted(glob.glob(os.path.join(rtl, "imf_*.sv"))):
         name = os.path.basename(path)
-        if name in SKIP_FILES:
+        if name in SKIP_FILES or block_of(name) != block:
             continue
         # Skip text that the simulated build leaves out or never builds
         skipping = []
@@ -186,7 +198,8 @@ def shuffled(rows, tag):
 
 
 def test_names(test_dir):
-    """Top-level test names, and unit bench tests as unit/NAME/TEST."""
+    """Top-level test names, unit bench tests as unit/NAME/TEST and the tests
+    of the interference block's bench as ifm/TEST."""
     names = []
     for path in sorted(glob.glob(os.path.join(test_dir, "*.list"))):
         with open(path) as handle:
@@ -194,6 +207,13 @@ def test_names(test_dir):
                 words = raw.split("#")[0].split()
                 if words and words[0] not in names:
                     names.append(words[0])
+    bench = os.path.join(os.path.dirname(test_dir), "ifm")
+    for path in sorted(glob.glob(os.path.join(bench, "*.list"))):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split("#")[0].split()
+                if words and f"ifm/{words[0]}" not in names:
+                    names.append(f"ifm/{words[0]}")
     unit_root = os.path.join(os.path.dirname(test_dir), "unit")
     for folder in sorted(glob.glob(os.path.join(unit_root, "*"))):
         unit = os.path.basename(folder)
@@ -215,10 +235,12 @@ def pick_test(file, names):
     unit_tests = [n for n in names if n.startswith(f"unit/{unit}/")]
     if unit_tests:
         return unit_tests[0]
-    named = [n for n in names if not n.startswith("unit/") and unit in n]
+    prefix = "ifm/" if block_of(file) == "ifm" else ""
+    top = [n for n in names if not n.startswith("unit/")
+           and n.startswith("ifm/") == bool(prefix)]
+    named = [n for n in top if unit in n]
     if named:
         return named[0]
-    top = [n for n in names if not n.startswith("unit/")]
     return top[0] if top else ""
 
 
@@ -275,6 +297,10 @@ def main():
     parser.add_argument("--tests", required=True, help="folder of test lists")
     parser.add_argument("--table", required=True)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--block", default="chirp",
+                        choices=["chirp"] + sorted(BLOCK_PREFIX),
+                        help="the block whose lines are drawn; each block "
+                        "keeps --count active rows of its own")
     parser.add_argument("--add", action="store_true",
                         help="relocate the rows, then append rows on lines "
                         "not drawn before until the active rows number "
@@ -310,14 +336,17 @@ def main():
         print(f"mutants: wrote {len(rows)} rows to {args.table}")
         return 0
     taken = {(r["file"], int(r["line"])) for r in active}
-    draw = len(rows) // args.count
+    block_rows = [r for r in rows if block_of(r["file"]) == args.block]
+    active = [r for r in active if block_of(r["file"]) == args.block]
+    draw = len(block_rows) // args.count
+    tag = "" if args.block == "chirp" else f"{args.block}:"
 
     # Draw half control and half datapath lines
     names = test_names(args.tests)
     if not names:
         print(f"mutants: no test list in {args.tests}")
         return 1
-    control, data = candidates(args.rtl)
+    control, data = candidates(args.rtl, args.block)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
     half = args.count // 2
     have = {"control": 0, "datapath": 0}
@@ -329,7 +358,7 @@ def main():
                                    args.count - half)):
         want = max(want - have[kind], 0)
         pool = [r for r in pool if (r[0], r[1]) not in taken]
-        picked = shuffled(pool, f"{kind}:{draw}")[:want]
+        picked = shuffled(pool, f"{tag}{kind}:{draw}")[:want]
         if len(picked) < want:
             print(f"mutants: only {len(picked)} {kind} lines left")
             return 1
