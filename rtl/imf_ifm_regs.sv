@@ -279,8 +279,12 @@ module imf_ifm_regs
               dec_rdata = rw_q[r];
             end
           end
+          // Read the request as taken from the edge after its window opens
+          // The controller samples ref_clear_q one edge after the set 0 take
+          // and pulses ref_clear_taken_i at that same edge, so the bit itself
+          // stays set one edge longer than the request is pending.
           if (dec_rw[RwCtrl]) begin
-            dec_rdata[CtrlRefClear] = ref_clear_q;
+            dec_rdata[CtrlRefClear] = ref_clear_q && !ref_clear_taken_i;
           end
         end
       endcase

@@ -204,7 +204,7 @@ module imf_ifm_regs_tb;
           data = IdExpected;
           err  = write;
         end
-        ACtrl:            data = {22'b0, 1'b0, m_ref_clear, 4'b0, m_mode};
+        ACtrl:            data = {22'b0, 1'b0, m_ref_clear && !ref_clear_taken, 4'b0, m_mode};
         AStatus: begin
           data = {27'b0, status.queue, status.refused, status.open};
           err  = write;
@@ -959,7 +959,8 @@ module imf_ifm_regs_tb;
   endtask
 
   task automatic check_ref_clear();
-    longint s;
+    longint      s;
+    logic [31:0] rdata;
     $display("ifm_regs: ref_clear");
 
     // Pending from s + 2 and cleared at the take
@@ -1001,6 +1002,23 @@ module imf_ifm_regs_tb;
     join
     read_expect(ACtrl, 32'h0000_0100, "request written at a take");
     pulse("taken", next_edge());
+
+    // The request reads as gone from the edge of the take, set one edge before
+    write_ok(ACtrl, 32'h0000_0100);
+    s = next_edge();
+    fork
+      read(ACtrl, rdata);
+      pulse("taken", s + 2);
+    join
+    if (rdata !== 32'h0000_0100) fail($sformatf("CTRL read 0x%0h one edge before the take", rdata));
+    write_ok(ACtrl, 32'h0000_0100);
+    s = next_edge();
+    fork
+      read(ACtrl, rdata);
+      pulse("taken", s + 1);
+    join
+    if (rdata !== 32'h0) fail($sformatf("CTRL read 0x%0h at the edge of the take", rdata));
+    if (cfg.det.ref_clear !== 1'b0) fail("ref_clear pending after the take");
 
     // No strobe on byte 1, no request
     write_ok(ACtrl, 32'h0000_0100, 4'b1101);
