@@ -956,14 +956,15 @@ task automatic test_settings_timing();
   read_all();
 endtask
 
-// ref_clear between windows, inside one, at the set 0 edge and one edge after
+// ref_clear completing from 2 edges before to 2 edges after a set 0 take; a
+// request after the take is carried by the next window
 task automatic test_ref_clear();
   logic [255:0] sets[$];
   logic [31:0] data;
   bit err;
   longint t0;
-  reg_write(IfmRegCtrl, 32'h10D);
-  for (int offset = -2; offset <= 2; offset++) begin
+  reg_write(IfmRegCtrl, 32'h00D);
+  for (int offset = -2; offset <= 3; offset++) begin
     scene_t scene = quiet_scene(40);
     scene.noise = 100;
     render(scene, sets);
@@ -973,18 +974,22 @@ task automatic test_ref_clear();
         wait_edge(t0);
         send_window(sets, 8);
       end
-      begin
-        write_at(t0 + offset, IfmRegCtrl, 32'h10F, err);
+      if (offset <= 2) begin
+        write_at(t0 + offset, IfmRegCtrl, 32'h10D, err);
         apb_read(IfmRegCtrl, data, err);
-        write_at(t0 + 100, IfmRegCtrl, 32'h10D, err);
+        idle(20);
         apb_read(IfmRegCtrl, data, err);
       end
     join
     idle(int'(RefSettle));
     for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
   end
+
+  // Two requests before one window, then a write of 0 to the bit
   reg_write(IfmRegCtrl, 32'h107);
   reg_write(IfmRegCtrl, 32'h107);
+  reg_write(IfmRegCtrl, 32'h007);
+  reg_read(IfmRegCtrl, data);
   send_scene(quiet_scene(10), 8);
   wait_drained();
   read_all();

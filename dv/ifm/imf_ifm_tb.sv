@@ -177,7 +177,10 @@ module imf_ifm_tb;
   // Test selection
   initial begin
     bit found;
-    rst_n = 1'b0;
+
+    // Start high and fall before the first edge, so that a design started
+    // from random state sees the falling edge of its asynchronous reset
+    rst_n = 1'b1;
     bus_idle();
     rx_idle();
     model = new();
@@ -191,7 +194,7 @@ module imf_ifm_tb;
     if (rng_state == 0) rng_state = 1;
     $display("TEST %s starts with seed %0d", test_name, seed);
 
-    reset_dut(4);
+    #0.5 reset_dut(4);
     ifm_test(test_name, found);
     if (!found) scene_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
