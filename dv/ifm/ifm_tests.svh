@@ -1271,6 +1271,86 @@ task automatic test_flags();
   read_all();
 endtask
 
+// Window past 65,535 sets, so its length saturates
+task automatic test_huge_window();
+  scene_t scene;
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.clip = 16'd2000;
+  write_cfg(cfg);
+  scene = quiet_scene(65600);
+  scene.amplitude = 500;
+  add_burst(scene, 0, 65600, 16'h8000, 3000);
+  add_burst(scene, 30000, 9000, 16'h0001, 3000);
+  set_watchdog(800_000);
+  send_scene(scene, 8);
+  wait_drained();
+  read_all();
+endtask
+
+// Dense traffic: short windows at the full rate, so the queue fills and
+// windows are refused, with framing, spacing errors and setting changes
+task automatic test_random_dense(input int windows);
+  reg_write(IfmRegCtrl, 32'h10F);
+  reg_write(IfmRegIrqEn, 32'h1F);
+  fork
+    for (int w = 0; w < windows; w++) begin
+      int length = (rnd_range(0, 4) == 0) ? rnd_range(60, 90) : rnd_range(1, 6);
+      scene_t scene = quiet_scene(length);
+      logic [255:0] sets[$];
+      random_bursts(scene);
+      render(scene, sets);
+      foreach (sets[n]) begin
+        bit last = (n == sets.size() - 1) && (rnd_range(0, 5) != 0);
+        int gap = (rnd_range(0, 30) == 0) ? rnd_range(1, 7) : 8;
+        send_set(sets[n], n == 0, last);
+        idle(gap - 1);
+      end
+    end
+    for (int i = 0; i < windows / 2; i++) begin
+      bit err;
+      idle(rnd_range(0, 60));
+      case (rnd_range(0, 5))
+        0: write_cfg(random_cfg());
+        1: apb_write(IfmRegFlags, rnd(), err);
+        2: apb_write(IfmRegCtrl, {22'd0, rnd_range(0, 3) == 0, rnd_range(0, 3) == 0, 4'd0,
+                                  4'(rnd())}, err);
+        default: read_some(4);
+      endcase
+    end
+  join
+  wait_drained();
+  read_all();
+  $display("DENSE sets taken %0d sent %0d, windows %0d, refused %0d, overruns %0d, framings %0d",
+           model.sets_taken, model.sets_sent, model.windows_opened, model.windows_refused,
+           model.overruns, model.framings);
+  check(model.windows_refused > 0, "dense: no window was refused");
+endtask
+
+// STATUS and FLAGS read at every clock offset around closes, ticks and refusals
+task automatic test_status_walk();
+  reg_write(IfmRegCtrl, 32'h10B);
+  for (int phase = 0; phase < 8; phase++) begin
+    fork
+      begin
+        send_scene(quiet_scene(70), 8);
+        for (int i = 0; i < 8; i++) send_scene(quiet_scene(1 + i % 2), 8);
+      end
+      begin
+        logic [31:0] data;
+        bit err;
+        idle(phase);
+        for (int i = 0; i < 250; i++) begin
+          apb_read((i % 2 == 0) ? IfmRegStatus : IfmRegFlags, data, err);
+          if (i % 40 == 39) apb_write(IfmRegFlags, 32'h1F, err);
+        end
+      end
+    join
+    wait_drained();
+  end
+  read_all();
+endtask
+
 // Dispatch
 task automatic ifm_test(input string name, output bit found);
   found = 1'b1;
@@ -1304,6 +1384,9 @@ task automatic ifm_test(input string name, output bit found);
     "reset": test_reset();
     "throughput": test_throughput();
     "latency": test_latency();
+    "huge_window": test_huge_window();
+    "random_dense": test_random_dense(300);
+    "status_walk": test_status_walk();
     "flags": test_flags();
     default: found = 1'b0;
   endcase
