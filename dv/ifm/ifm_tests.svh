@@ -922,35 +922,58 @@ task automatic test_i4_bootstrap();
   end
 endtask
 
-// Settings written during a window act at the next one, also at the set 0 edge
+// Settings written during a window act at the next one; each register in
+// turn gets a write completing from 2 edges before to 2 edges after set 0
 task automatic test_settings_timing();
   scene_t scene;
   logic [255:0] sets[$];
   bit err;
   longint t0;
   reg_write(IfmRegCtrl, 32'h10F);
-  for (int offset = -3; offset <= 3; offset++) begin
-    ifm_cfg_t cfg = random_cfg();
-    scene = quiet_scene(70);
-    add_burst(scene, 20, 3, 16'hFFFF, 20000);
-    random_bursts(scene);
-    render(scene, sets);
-    t0 = edge_count + 40;
-    fork
-      begin
-        wait_edge(t0);
-        send_window(sets, 8);
-      end
-      begin
-        write_at(t0 + offset, IfmRegMask, {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0,
-                                           cfg.guard_pre, 3'd0, cfg.vote}, err);
-        write_at(t0 + 60 + offset, IfmRegThresh, {4'd0, cfg.shift, cfg.k, cfg.floor_value},
-                 err);
-        write_at(t0 + 120, IfmRegCtrl, {24'd0, 4'd0, cfg.modes | 4'b0001}, err);
-        write_at(t0 + 200, IfmRegMaxMasked, {19'd0, cfg.max_masked}, err);
-        write_at(t0 + 240, IfmRegClip, {16'd0, cfg.clip}, err);
-      end
-    join
+  for (int target = 0; target < 5; target++) begin
+    for (int offset = -2; offset <= 2; offset++) begin
+      ifm_cfg_t cfg = random_cfg();
+      logic [11:0] addr;
+      logic [31:0] value;
+      cfg.modes[0] = 1'b1;
+      case (target)
+        0: begin
+          addr = IfmRegMask;
+          value = {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0, cfg.guard_pre, 3'd0, cfg.vote};
+        end
+        1: begin
+          addr = IfmRegThresh;
+          value = {4'd0, cfg.shift, cfg.k, cfg.floor_value};
+        end
+        2: begin
+          addr = IfmRegClip;
+          value = {16'd0, 16'(rnd_range(1500, 4000))};
+        end
+        3: begin
+          addr = IfmRegMaxMasked;
+          value = {19'd0, 13'(rnd_range(0, 12))};
+        end
+        default: begin
+          addr = IfmRegCtrl;
+          value = {28'd0, cfg.modes};
+        end
+      endcase
+      scene = quiet_scene(40);
+      add_burst(scene, 20, 3, 16'hFFFF, 20000);
+      random_bursts(scene);
+      render(scene, sets);
+      t0 = edge_count + 40;
+      fork
+        begin
+          wait_edge(t0);
+          send_window(sets, 8);
+        end
+        begin
+          write_at(t0 + offset, addr, value, err);
+          check(!err, "settings: write refused");
+        end
+      join
+    end
   end
   wait_drained();
   read_all();
@@ -1330,6 +1353,8 @@ endtask
 // STATUS and FLAGS read at every clock offset around closes, ticks and refusals
 task automatic test_status_walk();
   reg_write(IfmRegCtrl, 32'h10B);
+  reg_write(IfmRegClip, 32'd2900);
+  reg_write(IfmRegIrqEn, 32'h1F);
   for (int phase = 0; phase < 8; phase++) begin
     fork
       begin
