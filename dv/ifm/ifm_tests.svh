@@ -1018,18 +1018,21 @@ task automatic test_ref_clear();
   read_all();
 endtask
 
-// Window longer than 8,191 sets, with every set masked on one stream
+// Windows longer than 8,191 sets with one stream masked on every set, so its
+// count saturates; MAX_MASKED of 8,191 keeps the window repairable, 8,190 not
 task automatic test_long_window();
-  scene_t scene;
   ifm_cfg_t cfg = default_cfg();
   cfg.modes = 4'b0111;
   cfg.clip = 16'd2000;
-  write_cfg(cfg);
-  scene = quiet_scene(8300);
-  add_burst(scene, 0, 8300, 16'h0001, 3000);
-  add_burst(scene, 5000, 100, 16'hFF00, 3000);
-  set_watchdog(200_000);
-  send_scene(scene, 8);
+  set_watchdog(300_000);
+  for (int i = 0; i < 2; i++) begin
+    scene_t scene = quiet_scene(8300 - 100 * i);
+    cfg.max_masked = 13'(8191 - i);
+    write_cfg(cfg);
+    add_burst(scene, 0, 8300, 16'h0001, 3000);
+    add_burst(scene, 5000, 100, 16'hFF00, 3000);
+    send_scene(scene, 8);
+  end
   wait_drained();
   read_all();
 endtask
@@ -1078,6 +1081,23 @@ task automatic test_input_errors();
   idle(7);
   wait_drained();
   read_all();
+
+  // Framing close of an open window as the fourth waiting one, then refusal
+  make_window(sets, 64, 10, 2, 16'hFFFF, 20000);
+  send_window(sets, 8);
+  for (int i = 0; i < 2; i++) send_window('{quiet_set(i, 0)}, 8);
+  send_set(quiet_set(3, 0), 1'b1, 1'b0);
+  idle(7);
+  send_set(quiet_set(4, 0), 1'b0, 1'b0);
+  idle(7);
+  send_set(quiet_set(5, 0), 1'b1, 1'b0);
+  idle(7);
+  reg_read(IfmRegStatus, data);
+  reg_read(IfmRegFlags, data);
+  send_set(quiet_set(6, 0), 1'b0, 1'b1);
+  idle(7);
+  wait_drained();
+  reg_write(IfmRegFlags, 32'h1F);
 
   // Refusal while windows wait, a first inside a dropped window, then recovery
   make_window(sets, 64, 10, 2, 16'hFFFF, 20000);
