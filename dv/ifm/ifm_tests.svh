@@ -1396,6 +1396,54 @@ task automatic test_status_walk();
   read_all();
 endtask
 
+// Differences placed on the floor, on k times R8 and one above, and samples on
+// the clip level, each built from the model's R of the stream before the set,
+// after 30 sets on the floor that raise R from zero
+task automatic test_thresholds();
+  int floors[3] = '{20, 40, 300};
+  int ks[3] = '{128, 32, 255};
+  int equal = 0;
+  reg_write(IfmRegMask, 32'h0301_0210);
+  foreach (floors[i]) begin
+    logic [SetW-1:0] set;
+    int x[NumStreams];
+    int clip_level = 1000 + 500 * i;
+    reg_write(IfmRegThresh, {4'(3 + 4 * i), 8'(ks[i]), 16'(floors[i])});
+    reg_write(IfmRegClip, clip_level);
+    reg_write(IfmRegCtrl, 32'h105);
+    foreach (x[s]) x[s] = 0;
+    for (int n = 0; n < 120; n++) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        longint r8 = model.ref_level[s] >>> 15;
+        longint level = longint'(ks[i]) * r8;
+        int a;
+        case (s % 6)
+          0: a = int'(level / 1024);
+          1: a = int'(level / 1024) + 1;
+          2: a = floors[i];
+          3: a = floors[i] + 1;
+          4: a = (n % 3 == 0) ? floors[i] + 5 : rnd_range(0, floors[i] + 2);
+          default: a = int'(level / 1024) + ((n % 2 == 0) ? 0 : 1);
+        endcase
+        if (n < 30) a = floors[i];
+        if (a > 20000) a = 20000;
+        if (n > 0 && s % 6 == 0 && longint'(a) * 1024 == level && a > floors[i]) equal++;
+        if (n == 0) x[s] = 0;
+        else x[s] = (x[s] > 0) ? x[s] - a : x[s] + a;
+        if (s == 15 && n % 10 == 5) x[s] = (n % 20 == 5) ? clip_level : -clip_level + 1;
+        if (s == 14 && n % 10 == 5) x[s] = (n % 20 == 5) ? clip_level - 1 : -clip_level;
+        set[SampleW*s+:SampleW] = SampleW'(x[s]);
+      end
+      send_set(set, n == 0, n == 119);
+      idle(7);
+    end
+  end
+  wait_drained();
+  read_all();
+  $display("THRESHOLDS %0d differences exactly on k times R8 above the floor", equal);
+  check(equal > 0, "thresholds: no difference fell exactly on k times R8");
+endtask
+
 // Dispatch
 task automatic ifm_test(input string name, output bit found);
   found = 1'b1;
@@ -1432,6 +1480,7 @@ task automatic ifm_test(input string name, output bit found);
     "huge_window": test_huge_window();
     "random_dense": test_random_dense(300);
     "status_walk": test_status_walk();
+    "thresholds": test_thresholds();
     "flags": test_flags();
     default: found = 1'b0;
   endcase
