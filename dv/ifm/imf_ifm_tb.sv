@@ -93,6 +93,7 @@ module imf_ifm_tb;
   // Scoreboard figures
   longint          outputs_checked = 0;
   longint          reads_checked = 0;
+  longint          reads_unchecked = 0;
   longint          writes_checked = 0;
   longint          accesses_seen = 0;
   longint          delay_min = 0;
@@ -151,6 +152,7 @@ module imf_ifm_tb;
                          model.expected.size(), model.expected[0].edge_no));
     $display("SCOREBOARD outputs checked %0d, reads checked %0d, writes checked %0d, edges %0d",
              outputs_checked, reads_checked, writes_checked, edge_count);
+    $display("SCOREBOARD reads left unchecked while REF_LEVEL settles %0d", reads_unchecked);
     $display("MODEL sets taken %0d sent %0d, windows opened %0d done %0d refused %0d",
              model.sets_taken, model.sets_sent, model.windows_opened, model.windows_done,
              model.windows_refused);

@@ -66,6 +66,7 @@ task automatic apb_access(input bit write, input logic [IfmAddrW-1:0] addr,
     return;
   end
   if (write) writes_checked++;
+  else if (pred.care == '0 && !pred.err) reads_unchecked++;
   else reads_checked++;
   if (seen_err !== pred.err)
     tb_error($sformatf("apb %s 0x%03h data 0x%08h strb %b: PSLVERR %b expected %b",
