@@ -86,6 +86,7 @@ package imf_ifm_scene_pkg;
     int unsigned sets;
     real noise_rms;
     real burst_peak;
+    real gain;
 
     // Targets, fixed for the scene
     real target_freq[NumTargets];
@@ -113,6 +114,7 @@ package imf_ifm_scene_pkg;
       seed = scene_seed;
       sets = window_sets;
       noise_rms = NoiseRms;
+      gain = 1.0;
       burst_peak = BeatRms * $pow(10.0, BurstPeakDb / 20.0);
       void'($urandom(mix_seed(seed, 32'hFFFF_FFFF)));
 
@@ -210,16 +212,16 @@ package imf_ifm_scene_pkg;
       end
     endfunction
 
-    // Sets of the window drawn last, quantized
+    // Sets of the window drawn last, scaled by gain and quantized
     function set_t clean_set(int unsigned n);
       sample_row_t row;
-      for (int s = 0; s < NumStreams; s++) row[s] = quantize(clean[n][s]);
+      for (int s = 0; s < NumStreams; s++) row[s] = quantize(gain * clean[n][s]);
       return pack_row(row);
     endfunction
 
     function set_t interfered_set(int unsigned n);
       sample_row_t row;
-      for (int s = 0; s < NumStreams; s++) row[s] = quantize(clean[n][s] + interference[n][s]);
+      for (int s = 0; s < NumStreams; s++) row[s] = quantize(gain * (clean[n][s] + interference[n][s]));
       return pack_row(row);
     endfunction
 

@@ -27,6 +27,12 @@ module imf_ifm_joint_tb;
   localparam logic [30:0] StartWord = {7'd118, 24'hC00000};
   localparam logic [31:0] Slope = 32'h0026_6666;
 
+  // Receiver gain of the scene
+  // The scene runs 20 dB below its own level, where the reference levels
+  // settle within the first window after the clear, so that the frame shows
+  // masks on the bursts rather than on whole windows.
+  localparam real SceneGainDb = -20.0;
+
   // Recommended interference settings with a reference clear
   localparam logic [IfmDataW-1:0] IfmCtrlRecommended = 32'h0000_010B;
 
@@ -86,6 +92,7 @@ module imf_ifm_joint_tb;
   int unsigned windows_sent = 0;
   int unsigned windows_out = 0;
   int unsigned window_outputs = 0;
+  int unsigned window_masked = 0;
   longint outputs_checked = 0;
   longint masked_sets = 0;
   bit adc_enable = 1'b0;
@@ -365,13 +372,17 @@ module imf_ifm_joint_tb;
         check(out_last === (window_outputs == WindowSets - 1),
               $sformatf("output window %0d set %0d: last mark %b", windows_out, window_outputs,
                         out_last));
-        if (out_mask != '0) masked_sets++;
+        if (out_mask != '0) begin
+          masked_sets++;
+          window_masked++;
+        end
         window_outputs++;
         if (out_last === 1'b1) begin
-          $display("joint: window %0d out, %0d sets, interfered %b", windows_out, window_outputs,
-                   out_interfered);
+          $display("joint: window %0d out, %0d sets, %0d with a mask, interfered %b", windows_out,
+                   window_outputs, window_masked, out_interfered);
           windows_out++;
           window_outputs = 0;
+          window_masked = 0;
         end
       end else begin
         check(out_valid === 1'b0, "out_valid_o unknown");
@@ -420,6 +431,7 @@ module imf_ifm_joint_tb;
     $display("TEST %s starts with seed %0d", test_name, seed);
     model = new();
     scene = new(seed, WindowSets);
+    scene.gain = $pow(10.0, SceneGainDb / 20.0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
