@@ -52,7 +52,8 @@ task automatic scene_settings(output bit recommended);
     scene_write(IfmRegMaxMasked, value);
     recommended = 1'b0;
   end
-  if (!recommended) $display("scene: settings changed by plusargs, figures are not at the recommended settings");
+  if (!recommended)
+    $display("scene: settings changed by plusargs, figures are not at the recommended settings");
 endtask
 
 // Send windows first to first + count - 1 of a scene and collect their outputs
@@ -81,12 +82,12 @@ task automatic scene_pass(input imf_ifm_scene scene, input int unsigned first,
 
   // Check that every window came out whole with its marks
   expected = count * scene.sets;
-  check(out_log.size() == expected, $sformatf("scene: %0d outputs, expected %0d", out_log.size(),
-                                              expected));
+  check(out_log.size() == expected, $sformatf(
+        "scene: %0d outputs, expected %0d", out_log.size(), expected));
   foreach (out_log[i]) begin
     check(out_log[i].first == (i % scene.sets == 0), $sformatf("scene: output %0d first mark", i));
-    check(out_log[i].last == (i % scene.sets == scene.sets - 1),
-          $sformatf("scene: output %0d last mark", i));
+    check(out_log[i].last == (i % scene.sets == scene.sets - 1), $sformatf(
+          "scene: output %0d last mark", i));
     outputs.push_back(out_log[i].data);
     masks.push_back(out_log[i].mask);
   end
@@ -160,8 +161,13 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
   $display("scene: %0d sets a window, %0d warm-up and %0d measured windows, taper code %0d",
            SceneSets, SceneWarmWindows, windows, taper);
   for (int j = 0; j < NumTargets; j++)
-    $display("scene: target %0d at %.4f of the set rate, amplitude %.0f, phase step %.3f rad",
-             j, scene.target_freq[j], scene.target_amp[j], scene.target_step[j]);
+    $display(
+        "scene: target %0d at %.4f of the set rate, amplitude %.0f, phase step %.3f rad",
+        j,
+        scene.target_freq[j],
+        scene.target_amp[j],
+        scene.target_step[j]
+    );
 
   // Run the three passes
   $display("scene: clean pass");
@@ -211,13 +217,16 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
 
       // Repair with the burst's own sets flagged, as a bound for the scene
       ideal_mask.delete();
-      for (int n = 0; n < SceneSets; n++)
-        ideal_mask.push_back((n + int'(mask_reg[20:16]) >= int'(scene.burst_first) &&
+      for (int n = 0; n < SceneSets; n++) begin
+        ideal_mask.push_back(
+            (n + int'(mask_reg[20:16]) >= int'(scene.burst_first) &&
                               n <= int'(scene.burst_last) + int'(mask_reg[12:8])) ? '1 : '0);
+      end
       repair_weights(ideal_mask, taper, ideal_weight);
       ideal_win.delete();
-      foreach (input_interfered[n])
+      foreach (input_interfered[n]) begin
         ideal_win.push_back(apply_weight(input_interfered[n], ideal_weight[n]));
+      end
       rise_ideal = spectrum_floor_db(ideal_win) - floor_clean;
       if (rise_ideal > worst_ideal) worst_ideal = rise_ideal;
       if (rise_repaired > worst_repair) worst_repair = rise_repaired;
@@ -244,38 +253,61 @@ task automatic scene_figures(input bit judge_repair, input bit judge_removal);
     if (removal < RemovalMinDb) removal_misses++;
 
     if (judge_repair)
-      $display("scene: window %0d burst sets %0d..%0d, masked sets %0d, floor %.2f dB, repaired %.2f dB, unrepaired %.2f dB, removal %.1f dB",
-               w, scene.burst_first, scene.burst_last, masked_sets, floor_clean, rise_repaired,
-               rise_unrepaired, removal);
+      $display(
+          "scene: window %0d burst sets %0d..%0d, masked sets %0d, floor %.2f dB, repaired %.2f dB, unrepaired %.2f dB, removal %.1f dB",
+          w,
+          scene.burst_first,
+          scene.burst_last,
+          masked_sets,
+          floor_clean,
+          rise_repaired,
+          rise_unrepaired,
+          removal
+      );
     else
-      $display("scene: window %0d burst sets %0d..%0d, masked sets %0d, removal %.1f dB, output minus clean output %.1f dB",
-               w, scene.burst_first, scene.burst_last, masked_sets, removal, removal_strict);
+      $display(
+          "scene: window %0d burst sets %0d..%0d, masked sets %0d, removal %.1f dB, output minus clean output %.1f dB",
+          w,
+          scene.burst_first,
+          scene.burst_last,
+          masked_sets,
+          removal,
+          removal_strict
+      );
   end
 
   // Report and judge the figures
   if (judge_repair) begin
-    $display("FIGURE repair: floor rise after repair worst %.2f dB, mean %.2f dB (limit %.1f dB), %0d of %0d windows over",
-             worst_repair, sum_repair / windows, RepairLimitDb, repair_misses, windows);
-    $display("FIGURE repair: floor rise without repair lowest %.2f dB (at least %.1f dB), %0d of %0d windows under",
-             worst_unrepaired, UnrepairedMinDb, unrepaired_misses, windows);
+    $display(
+        "FIGURE repair: floor rise after repair worst %.2f dB, mean %.2f dB (limit %.1f dB), %0d of %0d windows over",
+        worst_repair, sum_repair / windows, RepairLimitDb, repair_misses, windows);
+    $display(
+        "FIGURE repair: floor rise without repair lowest %.2f dB (at least %.1f dB), %0d of %0d windows under",
+        worst_unrepaired, UnrepairedMinDb, unrepaired_misses, windows);
     $display("FIGURE repair: %0d masked sets in the measured clean windows", clean_masked);
-    $display("FIGURE repair: floor rise with exactly the burst's sets flagged worst %.2f dB (not judged)",
-             worst_ideal);
+    $display(
+        "FIGURE repair: floor rise with exactly the burst's sets flagged worst %.2f dB (not judged)",
+        worst_ideal);
     check(clean_masked == 0, "repair: the clean reference windows carry a mask");
-    check(unrepaired_misses == 0,
-          $sformatf("repair: %0d windows whose interference raises the floor less than %.1f dB",
-                    unrepaired_misses, UnrepairedMinDb));
-    check(repair_misses == 0,
-          $sformatf("repair: %0d windows with the floor more than %.1f dB above the clean window",
-                    repair_misses, RepairLimitDb));
+    check(unrepaired_misses == 0, $sformatf(
+          "repair: %0d windows whose interference raises the floor less than %.1f dB",
+          unrepaired_misses,
+          UnrepairedMinDb
+          ));
+    check(repair_misses == 0, $sformatf(
+          "repair: %0d windows with the floor more than %.1f dB above the clean window",
+          repair_misses,
+          RepairLimitDb
+          ));
   end
   if (judge_removal) begin
-    $display("FIGURE removal: burst energy removed worst %.1f dB, over all bursts %.1f dB (at least %.1f dB), %0d of %0d bursts under",
-             worst_removal, power_db(sum_burst) - power_db(sum_residual), RemovalMinDb,
-             removal_misses, windows);
+    $display(
+        "FIGURE removal: burst energy removed worst %.1f dB, over all bursts %.1f dB (at least %.1f dB), %0d of %0d bursts under",
+        worst_removal, power_db(sum_burst) - power_db(sum_residual), RemovalMinDb, removal_misses,
+        windows);
     $display("FIGURE removal: output minus clean output, worst %.1f dB (not judged)", worst_strict);
-    check(removal_misses == 0, $sformatf("removal: %0d bursts with less than %.1f dB removed",
-                                         removal_misses, RemovalMinDb));
+    check(removal_misses == 0, $sformatf(
+          "removal: %0d bursts with less than %.1f dB removed", removal_misses, RemovalMinDb));
   end
   check(recommended, "scene: figures taken away from the recommended settings");
 endtask
@@ -337,13 +369,15 @@ task automatic scene_false_alarms();
         window_masked = 0;
       end
     end
-    if (w % 100 == 99) $display("scene: %0d windows sent, %0d masked samples so far", w + 1, masked);
+    if (w % 100 == 99)
+      $display("scene: %0d windows sent, %0d masked samples so far", w + 1, masked);
   end
 
-  $display("FIGURE false alarms: %0d masked samples in %0d windows (%0d windows with a mask, the last one window %0d), %0d windows flagged interfered",
-           masked, window_index, masked_windows, last_masked_window, interfered);
-  check(outputs == longint'(windows) * FalseAlarmSets,
-        $sformatf("false alarms: %0d outputs, expected %0d", outputs, windows * FalseAlarmSets));
+  $display(
+      "FIGURE false alarms: %0d masked samples in %0d windows (%0d windows with a mask, the last one window %0d), %0d windows flagged interfered",
+      masked, window_index, masked_windows, last_masked_window, interfered);
+  check(outputs == longint'(windows) * FalseAlarmSets, $sformatf(
+        "false alarms: %0d outputs, expected %0d", outputs, windows * FalseAlarmSets));
   check(window_index == windows, $sformatf("false alarms: %0d windows ended", window_index));
   check(masked == 0, $sformatf("false alarms: %0d masked samples", masked));
   check(recommended, "scene: figures taken away from the recommended settings");

@@ -39,7 +39,7 @@ package imf_ifm_scene_pkg;
   typedef real real_row_t[NumStreams];
 
   // Sample of stream s in a set
-  function automatic int sample(set_t data, int unsigned s);
+  function automatic int stream_sample(set_t data, int unsigned s);
     return int'($signed(data[s*SampleW+:SampleW]));
   endfunction
 
@@ -110,7 +110,7 @@ package imf_ifm_scene_pkg;
     function new(int unsigned scene_seed, int unsigned window_sets);
       real power;
       real angle;
-      bit placed;
+      bit  placed;
       seed = scene_seed;
       sets = window_sets;
       noise_rms = NoiseRms;
@@ -124,8 +124,9 @@ package imf_ifm_scene_pkg;
         while (!placed) begin
           target_freq[j] = uniform_range(TargetFreqLow, TargetFreqHigh);
           placed = 1'b1;
-          for (int i = 0; i < j; i++)
+          for (int i = 0; i < j; i++) begin
             if (magnitude(target_freq[j] - target_freq[i]) < TargetSpacing) placed = 1'b0;
+          end
         end
       end
 
@@ -186,27 +187,31 @@ package imf_ifm_scene_pkg;
       burst_rate = 2.0 * IfEdge / real'(burst_sets);
       if ($urandom_range(1) != 0) burst_rate = -burst_rate;
       burst_centre = uniform_range(real'(sets) / 4.0, 3.0 * real'(sets) / 4.0);
-      burst_phase = uniform_range(0.0, 2.0 * Pi);
-      burst_step = Pi * $sin(uniform_range(-MaxAngle, MaxAngle) * Pi / 180.0);
-      burst_first = sets;
-      burst_last = 0;
+      burst_phase  = uniform_range(0.0, 2.0 * Pi);
+      burst_step   = Pi * $sin(uniform_range(-MaxAngle, MaxAngle) * Pi / 180.0);
+      burst_first  = sets;
+      burst_last   = 0;
 
       // Sum the targets and the receiver noise
-      for (int n = 0; n < sets; n++)
+      for (int n = 0; n < sets; n++) begin
         for (int s = 0; s < NumStreams; s++) begin
           value = noise_rms * gaussian();
-          for (int j = 0; j < NumTargets; j++)
-            value += target_amp[j] * $cos(2.0 * Pi * target_freq[j] * n + phase[j] + s * target_step[j]);
+          for (int j = 0; j < NumTargets; j++) begin
+            value += target_amp[j] *
+                $cos(2.0 * Pi * target_freq[j] * n + phase[j] + s * target_step[j]);
+          end
           clean[n][s] = value;
         end
+      end
 
       // Sweep the interferer's beat through the IF band
       for (int n = 0; n < sets; n++) begin
-        offset = real'(n) - burst_centre;
+        offset   = real'(n) - burst_centre;
         in_burst = if_gain(burst_rate * offset) > 0.0;
-        for (int s = 0; s < NumStreams; s++)
+        for (int s = 0; s < NumStreams; s++) begin
           interference[n][s] = burst_peak * if_gain(burst_rate * offset) *
               $cos(Pi * burst_rate * offset * offset + burst_phase + s * burst_step);
+        end
         if (in_burst && n < burst_first) burst_first = n;
         if (in_burst) burst_last = n;
       end
@@ -215,13 +220,17 @@ package imf_ifm_scene_pkg;
     // Sets of the window drawn last, scaled by gain and quantized
     function set_t clean_set(int unsigned n);
       sample_row_t row;
-      for (int s = 0; s < NumStreams; s++) row[s] = quantize(gain * clean[n][s]);
+      for (int s = 0; s < NumStreams; s++) begin
+        row[s] = quantize(gain * clean[n][s]);
+      end
       return pack_row(row);
     endfunction
 
     function set_t interfered_set(int unsigned n);
       sample_row_t row;
-      for (int s = 0; s < NumStreams; s++) row[s] = quantize(gain * (clean[n][s] + interference[n][s]));
+      for (int s = 0; s < NumStreams; s++) begin
+        row[s] = quantize(gain * (clean[n][s] + interference[n][s]));
+      end
       return pack_row(row);
     endfunction
 
@@ -247,25 +256,25 @@ package imf_ifm_scene_pkg;
   // Two passes give each set the distance to the nearest masked set before
   // and after it, within the window.
   function automatic void repair_weights(input logic [NumStreams-1:0] mask[$],
-                                         input int unsigned taper,
-                                         ref sample_row_t weight[$]);
+                                         input int unsigned taper, ref sample_row_t weight[$]);
     int unsigned length;
     int count;
     int last_masked[NumStreams];
     int after[][NumStreams];
     int nearest;
     length = (taper == 0) ? 0 : 1 << (taper - 1);
-    count = mask.size();
-    after = new[count];
+    count  = mask.size();
+    after  = new[count];
     weight.delete();
 
     // Find the distance to the next masked set
     for (int s = 0; s < NumStreams; s++) last_masked[s] = -1;
-    for (int n = count - 1; n >= 0; n--)
+    for (int n = count - 1; n >= 0; n--) begin
       for (int s = 0; s < NumStreams; s++) begin
         if (mask[n][s]) last_masked[s] = n;
         after[n][s] = (last_masked[s] < 0) ? -1 : last_masked[s] - n;
       end
+    end
 
     // Take the nearer side and look up the taper
     for (int s = 0; s < NumStreams; s++) last_masked[s] = -1;
@@ -274,7 +283,8 @@ package imf_ifm_scene_pkg;
       for (int s = 0; s < NumStreams; s++) begin
         if (mask[n][s]) last_masked[s] = n;
         nearest = after[n][s];
-        if (last_masked[s] >= 0 && (nearest < 0 || n - last_masked[s] < nearest)) nearest = n - last_masked[s];
+        if (last_masked[s] >= 0 && (nearest < 0 || n - last_masked[s] < nearest))
+          nearest = n - last_masked[s];
         if (nearest == 0) row[s] = 0;
         else if (nearest > 0 && nearest < int'(length)) row[s] = taper_entry(nearest * 32 / length);
         else row[s] = 1 << WeightFracW;
@@ -288,8 +298,8 @@ package imf_ifm_scene_pkg;
     sample_row_t row;
     longint product;
     for (int s = 0; s < NumStreams; s++) begin
-      product = longint'(sample(data, s)) * weight[s] + (longint'(1) << (WeightFracW - 1));
-      row[s] = int'(product >>> WeightFracW);
+      product = longint'(stream_sample(data, s)) * weight[s] + (longint'(1) << (WeightFracW - 1));
+      row[s]  = int'(product >>> WeightFracW);
     end
     return pack_row(row);
   endfunction
@@ -299,11 +309,12 @@ package imf_ifm_scene_pkg;
     real total;
     real delta;
     total = 0.0;
-    for (int n = first; n <= last; n++)
+    for (int n = first; n <= last; n++) begin
       for (int s = 0; s < NumStreams; s++) begin
-        delta = real'(sample(a[n], s) - sample(b[n], s));
+        delta = real'(stream_sample(a[n], s) - stream_sample(b[n], s));
         total += delta * delta;
       end
+    end
     return total;
   endfunction
 
@@ -323,26 +334,27 @@ package imf_ifm_scene_pkg;
     real re;
     real im;
     real x;
-    count = window_sets.size();
+    count  = window_sets.size();
     cosine = new[count];
-    sine = new[count];
-    hann = new[count];
+    sine   = new[count];
+    hann   = new[count];
     for (int n = 0; n < count; n++) begin
       cosine[n] = $cos(2.0 * Pi * n / count);
-      sine[n] = $sin(2.0 * Pi * n / count);
-      hann[n] = 0.5 - 0.5 * $cos(2.0 * Pi * n / count);
+      sine[n]   = $sin(2.0 * Pi * n / count);
+      hann[n]   = 0.5 - 0.5 * $cos(2.0 * Pi * n / count);
     end
-    for (int s = 0; s < NumStreams; s++)
+    for (int s = 0; s < NumStreams; s++) begin
       for (int k = 0; k <= count / 2; k++) begin
         re = 0.0;
         im = 0.0;
         for (int n = 0; n < count; n++) begin
-          x = hann[n] * sample(window_sets[n], s);
+          x = hann[n] * stream_sample(window_sets[n], s);
           re += x * cosine[(k*n)%count];
           im -= x * sine[(k*n)%count];
         end
         levels.push_back(power_db(re * re + im * im));
       end
+    end
     levels.sort();
     if (levels.size() % 2 != 0) return levels[levels.size()/2];
     return (levels[levels.size()/2-1] + levels[levels.size()/2]) / 2.0;

@@ -215,13 +215,13 @@ module imf_ifm_joint_tb;
     setup = edge_count + 1;
     @(negedge clk);
     penable = 1'b1;
-    waits = 0;
+    waits   = 0;
     do begin
       @(negedge clk);
       waits++;
     end while (pready !== 1'b1 && waits < ApbTimeout);
-    check(pready === 1'b1 && waits == 1, $sformatf("ifm apb 0x%03h: %0d access clocks", addr,
-                                                   waits + 1));
+    check(pready === 1'b1 && waits == 1, $sformatf(
+          "ifm apb 0x%03h: %0d access clocks", addr, waits + 1));
     rdata = prdata;
     check(pslverr === 1'b0, $sformatf("ifm apb 0x%03h: PSLVERR", addr));
 
@@ -230,12 +230,12 @@ module imf_ifm_joint_tb;
     psel = 1'b0;
     penable = 1'b0;
     pred = model.bus_done;
-    check(model.bus_done_valid && pred.setup == setup,
-          $sformatf("ifm apb 0x%03h: model has no prediction", addr));
+    check(model.bus_done_valid && pred.setup == setup, $sformatf(
+          "ifm apb 0x%03h: model has no prediction", addr));
     check(pred.err == 1'b0, $sformatf("ifm apb 0x%03h: model predicts PSLVERR", addr));
     if (!write)
-      check(((rdata ^ pred.rdata) & pred.care) == 0,
-            $sformatf("ifm apb read 0x%03h: 0x%08h expected 0x%08h", addr, rdata, pred.rdata));
+      check(((rdata ^ pred.rdata) & pred.care) == 0, $sformatf(
+            "ifm apb read 0x%03h: 0x%08h expected 0x%08h", addr, rdata, pred.rdata));
   endtask
 
   task automatic ifm_write(input logic [IfmAddrW-1:0] addr, input logic [IfmDataW-1:0] data);
@@ -292,13 +292,13 @@ module imf_ifm_joint_tb;
   always @(negedge clk) begin
     rx_valid = 1'b0;
     rx_first = 1'b0;
-    rx_last = 1'b0;
-    rx_data = '0;
+    rx_last  = 1'b0;
+    rx_data  = '0;
     if (rst_n && adc_enable) begin
       if (!window_open && adc_valid) begin
         window_open = 1'b1;
-        slot_phase = 0;
-        set_index = 0;
+        slot_phase  = 0;
+        set_index   = 0;
         scene.draw(chirp_index);
       end
       if (window_open && slot_phase == 0) begin
@@ -310,15 +310,17 @@ module imf_ifm_joint_tb;
           held_valid = 1'b0;
         end
         if (adc_valid) begin
-          check(set_index < WindowSets, $sformatf("chirp %0d: ADC window longer than %0d sets",
-                                                  chirp_index, WindowSets));
+          check(set_index < WindowSets, $sformatf(
+                "chirp %0d: ADC window longer than %0d sets", chirp_index, WindowSets));
           held_valid = 1'b1;
           held_first = set_index == 0;
-          held_data = scene.interfered_set(set_index % WindowSets);
+          held_data  = scene.interfered_set(set_index % WindowSets);
           set_index++;
         end else begin
-          check(set_index == WindowSets, $sformatf("chirp %0d: ADC window of %0d sets, expected %0d",
-                                                   chirp_index, set_index, WindowSets));
+          check(
+              set_index == WindowSets, $sformatf(
+              "chirp %0d: ADC window of %0d sets, expected %0d", chirp_index, set_index, WindowSets
+              ));
           window_open = 1'b0;
           windows_sent++;
           chirp_index++;
@@ -356,22 +358,22 @@ module imf_ifm_joint_tb;
         end else begin
           want = model.expected.pop_front();
           outputs_checked++;
-          check(out_data === want.data && out_mask === want.mask,
-                $sformatf("window %0d set %0d: data or mask differs from the model", want.window,
-                          want.index));
-          check(out_first === want.first && out_last === want.last &&
+          check(out_data === want.data && out_mask === want.mask, $sformatf(
+                "window %0d set %0d: data or mask differs from the model", want.window, want.index
+                ));
+          check(
+              out_first === want.first && out_last === want.last &&
                 out_interfered === want.interfered && out_unrepairable === want.unrepairable,
-                $sformatf("window %0d set %0d: marks or summary differ from the model",
-                          want.window, want.index));
+              $sformatf(
+              "window %0d set %0d: marks or summary differ from the model", want.window, want.index
+              ));
         end
 
         // Check that each window comes out whole with its marks
-        check(out_first === (window_outputs == 0),
-              $sformatf("output window %0d set %0d: first mark %b", windows_out, window_outputs,
-                        out_first));
-        check(out_last === (window_outputs == WindowSets - 1),
-              $sformatf("output window %0d set %0d: last mark %b", windows_out, window_outputs,
-                        out_last));
+        check(out_first === (window_outputs == 0), $sformatf(
+              "output window %0d set %0d: first mark %b", windows_out, window_outputs, out_first));
+        check(out_last === (window_outputs == WindowSets - 1), $sformatf(
+              "output window %0d set %0d: last mark %b", windows_out, window_outputs, out_last));
         if (out_mask != '0) begin
           masked_sets++;
           window_masked++;
@@ -382,13 +384,13 @@ module imf_ifm_joint_tb;
                    window_outputs, window_masked, out_interfered);
           windows_out++;
           window_outputs = 0;
-          window_masked = 0;
+          window_masked  = 0;
         end
       end else begin
         check(out_valid === 1'b0, "out_valid_o unknown");
       end
       bus = '{psel, penable, pwrite, paddr, pwdata, pstrb};
-      rx = '{rx_valid, rx_first, rx_last, rx_data};
+      rx  = '{rx_valid, rx_first, rx_last, rx_data};
       model.step(edge_count, bus, rx);
     end
   end
@@ -409,19 +411,19 @@ module imf_ifm_joint_tb;
       @(negedge clk);
       waited++;
     end
-    check(windows_sent == Chirps, $sformatf("%0d ADC windows seen, expected %0d", windows_sent,
-                                            Chirps));
+    check(windows_sent == Chirps, $sformatf(
+          "%0d ADC windows seen, expected %0d", windows_sent, Chirps));
     waited = 0;
     while (!model.drained() && waited < DrainLimit) begin
       @(negedge clk);
       waited++;
     end
     repeat (Latency + 2 * SetPeriod) @(negedge clk);
-    check(model.expected.size() == 0, $sformatf("%0d expected outputs never came",
-                                                model.expected.size()));
+    check(model.expected.size() == 0, $sformatf(
+          "%0d expected outputs never came", model.expected.size()));
     check(windows_out == Chirps, $sformatf("%0d windows out, expected %0d", windows_out, Chirps));
-    check(chirp_starts == Chirps, $sformatf("%0d chirp starts, expected %0d", chirp_starts,
-                                            Chirps));
+    check(chirp_starts == Chirps, $sformatf("%0d chirp starts, expected %0d", chirp_starts, Chirps
+          ));
   endtask
 
   // Test selection
