@@ -41,22 +41,22 @@ Tests kept while they fail
        burst when the targets sit high in the IF band, and the unflagged
        middle of the burst then trains the reference level upwards. A mask
        of exactly the burst's sets would leave 1.6 dB and 1.8 dB. With
-       ``THRESH`` = 0x06102000 and ``MASK`` = 0x04080804 the same runs give
-       1.6 dB and 1.7 dB. The block and the model agree on every output, and
+       ``THRESH`` = 0x0A102000 (floor 8,192, k = 4.0, shift 10) and the other
+       settings at their reset values the same runs give 1.9 dB and 1.8 dB. The block and the model agree on every output, and
        ``make test`` runs the three scene tests.
    * - ``scene_removal`` seeds 1 and 2 (``dv/ifm/scene.list``)
      - The burst-removal target is missed at the recommended settings.
        The worst burst loses 1.7 dB (seed 1) and 2.0 dB (seed 2) of its
        energy, and all bursts together 2.7 dB, against 20 dB, for the reason
-       given for ``scene_repair``. With ``THRESH`` = 0x06102000 and ``MASK``
-       = 0x04080804 every burst is masked whole.
+       given for ``scene_repair``. With ``THRESH`` = 0x0A102000 the worst
+       burst loses 32.4 dB and 41.7 dB.
    * - ``scene_false_alarms`` seed 1 (``dv/ifm/scene.list``)
      - The false-alarm target is missed at the recommended settings, whose
        ``ref_clear`` starts the reference levels at zero. Most differences
        of the scene exceed the floor of 64, so the levels train slowly and
        the first 13 windows (3,328 sets) carry 51,568 masked samples. The
-       remaining 987 windows carry none. With ``THRESH`` = 0x06102000 and
-       ``MASK`` = 0x04080804 no sample is masked over the 1,000 windows.
+       remaining 987 windows carry none. With ``THRESH`` = 0x0A102000 no
+       sample is masked over the 1,000 windows.
 
 Targets and checks
 ------------------
