@@ -1,3 +1,4 @@
+// random_init_module: imf_ifm_top
 -f ${IMF_ROOT}/rtl/imf.f
 -f ${IMF_ROOT}/rtl/imf_ifm.f
 +incdir+${IMF_ROOT}/dv/ifm
