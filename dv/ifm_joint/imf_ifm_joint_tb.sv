@@ -27,6 +27,12 @@ module imf_ifm_joint_tb;
   localparam logic [30:0] StartWord = {7'd118, 24'hC00000};
   localparam logic [31:0] Slope = 32'h0026_6666;
 
+  // Receiver gain of the scene
+  // The scene runs 20 dB below its own level, where the reference levels
+  // settle within the first window after the clear, so that the frame shows
+  // masks on the bursts rather than on whole windows.
+  localparam real SceneGainDb = -20.0;
+
   // Recommended interference settings with a reference clear
   localparam logic [IfmDataW-1:0] IfmCtrlRecommended = 32'h0000_010B;
 
@@ -86,6 +92,7 @@ module imf_ifm_joint_tb;
   int unsigned windows_sent = 0;
   int unsigned windows_out = 0;
   int unsigned window_outputs = 0;
+  int unsigned window_masked = 0;
   longint outputs_checked = 0;
   longint masked_sets = 0;
   bit adc_enable = 1'b0;
@@ -208,13 +215,13 @@ module imf_ifm_joint_tb;
     setup = edge_count + 1;
     @(negedge clk);
     penable = 1'b1;
-    waits = 0;
+    waits   = 0;
     do begin
       @(negedge clk);
       waits++;
     end while (pready !== 1'b1 && waits < ApbTimeout);
-    check(pready === 1'b1 && waits == 1, $sformatf("ifm apb 0x%03h: %0d access clocks", addr,
-                                                   waits + 1));
+    check(pready === 1'b1 && waits == 1, $sformatf(
+          "ifm apb 0x%03h: %0d access clocks", addr, waits + 1));
     rdata = prdata;
     check(pslverr === 1'b0, $sformatf("ifm apb 0x%03h: PSLVERR", addr));
 
@@ -223,12 +230,12 @@ module imf_ifm_joint_tb;
     psel = 1'b0;
     penable = 1'b0;
     pred = model.bus_done;
-    check(model.bus_done_valid && pred.setup == setup,
-          $sformatf("ifm apb 0x%03h: model has no prediction", addr));
+    check(model.bus_done_valid && pred.setup == setup, $sformatf(
+          "ifm apb 0x%03h: model has no prediction", addr));
     check(pred.err == 1'b0, $sformatf("ifm apb 0x%03h: model predicts PSLVERR", addr));
     if (!write)
-      check(((rdata ^ pred.rdata) & pred.care) == 0,
-            $sformatf("ifm apb read 0x%03h: 0x%08h expected 0x%08h", addr, rdata, pred.rdata));
+      check(((rdata ^ pred.rdata) & pred.care) == 0, $sformatf(
+            "ifm apb read 0x%03h: 0x%08h expected 0x%08h", addr, rdata, pred.rdata));
   endtask
 
   task automatic ifm_write(input logic [IfmAddrW-1:0] addr, input logic [IfmDataW-1:0] data);
@@ -285,13 +292,13 @@ module imf_ifm_joint_tb;
   always @(negedge clk) begin
     rx_valid = 1'b0;
     rx_first = 1'b0;
-    rx_last = 1'b0;
-    rx_data = '0;
+    rx_last  = 1'b0;
+    rx_data  = '0;
     if (rst_n && adc_enable) begin
       if (!window_open && adc_valid) begin
         window_open = 1'b1;
-        slot_phase = 0;
-        set_index = 0;
+        slot_phase  = 0;
+        set_index   = 0;
         scene.draw(chirp_index);
       end
       if (window_open && slot_phase == 0) begin
@@ -303,15 +310,17 @@ module imf_ifm_joint_tb;
           held_valid = 1'b0;
         end
         if (adc_valid) begin
-          check(set_index < WindowSets, $sformatf("chirp %0d: ADC window longer than %0d sets",
-                                                  chirp_index, WindowSets));
+          check(set_index < WindowSets, $sformatf(
+                "chirp %0d: ADC window longer than %0d sets", chirp_index, WindowSets));
           held_valid = 1'b1;
           held_first = set_index == 0;
-          held_data = scene.interfered_set(set_index % WindowSets);
+          held_data  = scene.interfered_set(set_index % WindowSets);
           set_index++;
         end else begin
-          check(set_index == WindowSets, $sformatf("chirp %0d: ADC window of %0d sets, expected %0d",
-                                                   chirp_index, set_index, WindowSets));
+          check(
+              set_index == WindowSets, $sformatf(
+              "chirp %0d: ADC window of %0d sets, expected %0d", chirp_index, set_index, WindowSets
+              ));
           window_open = 1'b0;
           windows_sent++;
           chirp_index++;
@@ -349,35 +358,39 @@ module imf_ifm_joint_tb;
         end else begin
           want = model.expected.pop_front();
           outputs_checked++;
-          check(out_data === want.data && out_mask === want.mask,
-                $sformatf("window %0d set %0d: data or mask differs from the model", want.window,
-                          want.index));
-          check(out_first === want.first && out_last === want.last &&
+          check(out_data === want.data && out_mask === want.mask, $sformatf(
+                "window %0d set %0d: data or mask differs from the model", want.window, want.index
+                ));
+          check(
+              out_first === want.first && out_last === want.last &&
                 out_interfered === want.interfered && out_unrepairable === want.unrepairable,
-                $sformatf("window %0d set %0d: marks or summary differ from the model",
-                          want.window, want.index));
+              $sformatf(
+              "window %0d set %0d: marks or summary differ from the model", want.window, want.index
+              ));
         end
 
         // Check that each window comes out whole with its marks
-        check(out_first === (window_outputs == 0),
-              $sformatf("output window %0d set %0d: first mark %b", windows_out, window_outputs,
-                        out_first));
-        check(out_last === (window_outputs == WindowSets - 1),
-              $sformatf("output window %0d set %0d: last mark %b", windows_out, window_outputs,
-                        out_last));
-        if (out_mask != '0) masked_sets++;
+        check(out_first === (window_outputs == 0), $sformatf(
+              "output window %0d set %0d: first mark %b", windows_out, window_outputs, out_first));
+        check(out_last === (window_outputs == WindowSets - 1), $sformatf(
+              "output window %0d set %0d: last mark %b", windows_out, window_outputs, out_last));
+        if (out_mask != '0) begin
+          masked_sets++;
+          window_masked++;
+        end
         window_outputs++;
         if (out_last === 1'b1) begin
-          $display("joint: window %0d out, %0d sets, interfered %b", windows_out, window_outputs,
-                   out_interfered);
+          $display("joint: window %0d out, %0d sets, %0d with a mask, interfered %b", windows_out,
+                   window_outputs, window_masked, out_interfered);
           windows_out++;
           window_outputs = 0;
+          window_masked  = 0;
         end
       end else begin
         check(out_valid === 1'b0, "out_valid_o unknown");
       end
       bus = '{psel, penable, pwrite, paddr, pwdata, pstrb};
-      rx = '{rx_valid, rx_first, rx_last, rx_data};
+      rx  = '{rx_valid, rx_first, rx_last, rx_data};
       model.step(edge_count, bus, rx);
     end
   end
@@ -398,19 +411,19 @@ module imf_ifm_joint_tb;
       @(negedge clk);
       waited++;
     end
-    check(windows_sent == Chirps, $sformatf("%0d ADC windows seen, expected %0d", windows_sent,
-                                            Chirps));
+    check(windows_sent == Chirps, $sformatf(
+          "%0d ADC windows seen, expected %0d", windows_sent, Chirps));
     waited = 0;
     while (!model.drained() && waited < DrainLimit) begin
       @(negedge clk);
       waited++;
     end
     repeat (Latency + 2 * SetPeriod) @(negedge clk);
-    check(model.expected.size() == 0, $sformatf("%0d expected outputs never came",
-                                                model.expected.size()));
+    check(model.expected.size() == 0, $sformatf(
+          "%0d expected outputs never came", model.expected.size()));
     check(windows_out == Chirps, $sformatf("%0d windows out, expected %0d", windows_out, Chirps));
-    check(chirp_starts == Chirps, $sformatf("%0d chirp starts, expected %0d", chirp_starts,
-                                            Chirps));
+    check(chirp_starts == Chirps, $sformatf("%0d chirp starts, expected %0d", chirp_starts, Chirps
+          ));
   endtask
 
   // Test selection
@@ -420,6 +433,7 @@ module imf_ifm_joint_tb;
     $display("TEST %s starts with seed %0d", test_name, seed);
     model = new();
     scene = new(seed, WindowSets);
+    scene.gain = $pow(10.0, SceneGainDb / 20.0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
