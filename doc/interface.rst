@@ -1370,8 +1370,8 @@ the value given, others to zero.
    * - 0x014
      - THRESH
      - RW
-     - 15:0 ``floor`` (reset 64); 23:16 ``k``, two fraction bits (reset 32,
-       k = 8.0); 27:24 ``shift``, 1 to 15 (reset 6)
+     - 15:0 ``floor`` (reset 8,192); 23:16 ``k``, two fraction bits (reset
+       16, k = 4.0); 27:24 ``shift``, 1 to 15 (reset 10)
    * - 0x018
      - CLIP
      - RW

@@ -30,33 +30,6 @@ Tests kept while they fail
        assertion ``ReadDataInTime`` fires and the written words are wrong, as
        expected for a request outside the interface. It stays in the list as
        a failing run because it was written as a test of the engine.
-   * - ``scene_repair`` seeds 1 and 2 (``dv/ifm/scene.list``)
-     - The repair target is missed at the recommended settings. After
-       repair the median range-spectrum floor is 25.5 dB (seed 1) and
-       25.2 dB (seed 2) above the clean window in the worst window, and
-       21.9 dB and 21.5 dB on average, against 3 dB. Without repair it is
-       19.4 dB and 19.1 dB above, so the scene meets its own condition of
-       15 dB. The detector flags only the fast part of each sweep, because
-       the threshold of 8 times the mean difference lies above most of the
-       burst when the targets sit high in the IF band, and the unflagged
-       middle of the burst then trains the reference level upwards. A mask
-       of exactly the burst's sets would leave 1.6 dB and 1.8 dB. With
-       ``THRESH`` = 0x0A102000 (floor 8,192, k = 4.0, shift 10) and the other
-       settings at their reset values the same runs give 1.9 dB and 1.8 dB. The block and the model agree on every output, and
-       ``make test`` runs the three scene tests.
-   * - ``scene_removal`` seeds 1 and 2 (``dv/ifm/scene.list``)
-     - The burst-removal target is missed at the recommended settings.
-       The worst burst loses 1.7 dB (seed 1) and 2.0 dB (seed 2) of its
-       energy, and all bursts together 2.7 dB, against 20 dB, for the reason
-       given for ``scene_repair``. With ``THRESH`` = 0x0A102000 the worst
-       burst loses 32.4 dB and 41.7 dB.
-   * - ``scene_false_alarms`` seed 1 (``dv/ifm/scene.list``)
-     - The false-alarm target is missed at the recommended settings, whose
-       ``ref_clear`` starts the reference levels at zero. Most differences
-       of the scene exceed the floor of 64, so the levels train slowly and
-       the first 13 windows (3,328 sets) carry 51,568 masked samples. The
-       remaining 987 windows carry none. With ``THRESH`` = 0x0A102000 no
-       sample is masked over the 1,000 windows.
 
 Targets and checks
 ------------------

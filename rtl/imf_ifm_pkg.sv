@@ -76,9 +76,9 @@ package imf_ifm_pkg;
 
   // Reset values
   localparam logic [IfmDataW-1:0] IfmIdValue = 32'h4946_4D01;
-  localparam logic [FloorW-1:0] FloorReset = 16'd64;
-  localparam logic [KW-1:0] KReset = 8'd32;
-  localparam logic [ShiftW-1:0] ShiftReset = 4'd6;
+  localparam logic [FloorW-1:0] FloorReset = 16'd8192;
+  localparam logic [KW-1:0] KReset = 8'd16;
+  localparam logic [ShiftW-1:0] ShiftReset = 4'd10;
   localparam logic [ClipW-1:0] ClipReset = 16'd32767;
   localparam logic [VoteW-1:0] VoteReset = 5'd4;
   localparam logic [GuardW-1:0] GuardPreReset = 5'd4;

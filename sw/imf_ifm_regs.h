@@ -106,7 +106,7 @@
 
 /* Reset values of registers that do not reset to zero */
 #define IFM_ID_RESET                       0x49464D01u
-#define IFM_THRESH_RESET                   0x06200040u
+#define IFM_THRESH_RESET                   0x0A102000u
 #define IFM_CLIP_RESET                     0x00007FFFu
 #define IFM_MASK_RESET                     0x04040404u
 #define IFM_MAX_MASKED_RESET               0x00000040u

@@ -259,7 +259,7 @@ task automatic test_model_regs();
   imf_ifm_bus_pred_t p;
   longint t = 1;
   p = probe_bus(m, t, 0, IfmRegThresh, 0);
-  check(!p.err && p.rdata == 32'h0620_0040, $sformatf("regs: THRESH reset 0x%08h", p.rdata));
+  check(!p.err && p.rdata == 32'h0A10_2000, $sformatf("regs: THRESH reset 0x%08h", p.rdata));
   p = probe_bus(m, t, 0, IfmRegMask, 0);
   check(!p.err && p.rdata == 32'h0404_0404, $sformatf("regs: MASK reset 0x%08h", p.rdata));
   p = probe_bus(m, t, 1, IfmRegThresh, 32'h0000_0000, 4'h8);
@@ -267,7 +267,7 @@ task automatic test_model_regs();
   p = probe_bus(m, t, 1, IfmRegThresh, 32'h0000_0000, 4'h3);
   check(!p.err, "regs: THRESH floor write refused");
   p = probe_bus(m, t, 0, IfmRegThresh, 0);
-  check(p.rdata == 32'h0620_0000, $sformatf("regs: THRESH after floor write 0x%08h", p.rdata));
+  check(p.rdata == 32'h0A10_0000, $sformatf("regs: THRESH after floor write 0x%08h", p.rdata));
   p = probe_bus(m, t, 1, IfmRegMask, 32'h0000_0011, 4'h1);
   check(p.err, "regs: vote 17 accepted");
   p = probe_bus(m, t, 1, IfmRegMask, 32'h0700_0010, 4'hF);
@@ -449,7 +449,7 @@ typedef struct {
 } ifm_cfg_t;
 
 function automatic ifm_cfg_t default_cfg();
-  return '{4'hB, 16'd64, 8'd32, 4'd6, 16'd32767, 5'd4, 5'd4, 5'd4, 3'd4, 13'd64};
+  return '{4'hB, 16'd8192, 8'd16, 4'd10, 16'd32767, 5'd4, 5'd4, 5'd4, 3'd4, 13'd64};
 endfunction
 
 function automatic ifm_cfg_t random_cfg();

@@ -25,7 +25,7 @@ module imf_ifm_regs_tb;
   localparam int RefLevels = 16;
 
   localparam logic [31:0] IdExpected = 32'h4946_4D01;
-  localparam logic [31:0] ThreshInit = 32'h0620_0040;
+  localparam logic [31:0] ThreshInit = 32'h0A10_2000;
   localparam logic [31:0] ClipInit = 32'h0000_7FFF;
   localparam logic [31:0] MaskInit = 32'h0404_0404;
   localparam logic [31:0] MaxMaskedInit = 32'h0000_0040;
@@ -155,9 +155,9 @@ module imf_ifm_regs_tb;
   task automatic m_reset();
     m_mode       = '0;
     m_irq_en     = '0;
-    m_floor      = 16'd64;
-    m_k          = 8'd32;
-    m_shift      = 4'd6;
+    m_floor      = 16'd8192;
+    m_k          = 8'd16;
+    m_shift      = 4'd10;
     m_clip       = 16'd32767;
     m_vote       = 5'd4;
     m_guard_pre  = 5'd4;
@@ -641,8 +641,8 @@ module imf_ifm_regs_tb;
     for (int s = 0; s < RefLevels; s++) begin
       read_expect(ARefLevel + 12'(4 * s), ref_level[s][39:8], $sformatf("REF_LEVEL %0d", s));
     end
-    if (cfg.det.detect_en !== 1'b0 || cfg.det.ref_clear !== 1'b0 || cfg.det.floor !== 16'd64
-        || cfg.det.k !== 8'd32 || cfg.det.shift !== 4'd6 || cfg.det.clip !== 16'd32767
+    if (cfg.det.detect_en !== 1'b0 || cfg.det.ref_clear !== 1'b0 || cfg.det.floor !== 16'd8192
+        || cfg.det.k !== 8'd16 || cfg.det.shift !== 4'd10 || cfg.det.clip !== 16'd32767
         || cfg.mask.per_stream_en !== 1'b0 || cfg.mask.joint_en !== 1'b0 || cfg.mask.vote !== 5'd4
         || cfg.mask.guard_pre !== 5'd4 || cfg.mask.guard_post !== 5'd4 || cfg.out.repair_en !== 1'b0
         || cfg.out.taper !== 3'd4 || cfg.out.max_masked !== 13'd64)
