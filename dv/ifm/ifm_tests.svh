@@ -185,6 +185,20 @@ task automatic test_model_detect();
     check(data == 32'd29660, $sformatf("detect: REF_LEVEL 0 reads %0d", data));
   end
 
+  // A ref_clear carried by a window without detection still clears R
+  begin
+    imf_ifm_model c = new();
+    probe_in_t cin[$];
+    imf_ifm_out_t cout[$];
+    c.ctrl = 4'b0000;
+    c.ref_clear_pending = 1'b1;
+    foreach (c.ref_level[s]) c.ref_level[s] = 64'd12345678;
+    cin.push_back('{10, 1'b1, 1'b1, flat_set(5)});
+    probe_run(c, cin, 100, cout);
+    check(c.ref_level[3] == 0 && !c.ref_clear_pending,
+          "detect: ref_clear in a window with detection off left R");
+  end
+
   // Joint vote: four streams clip together, J of 4 masks all, J of 5 none
   for (int vote = 4; vote <= 5; vote++) begin
     imf_ifm_model j = new();

@@ -499,8 +499,8 @@ package imf_ifm_model_pkg;
       bit clip_hit = 0;
       int votes = 0;
       imf_ifm_det_cfg_t det = w.cfg.det;
-      // A window without detection leaves R alone, also when it carries a ref_clear
-      if (n == 0 && det.ref_clear && det.detect_en) begin
+      // A ref_clear acts also in a window without detection, so the request is never lost
+      if (n == 0 && det.ref_clear) begin
         foreach (ref_level[s]) ref_level[s] = 0;
         last_ref_touch = t;
       end
