@@ -891,6 +891,8 @@ task automatic test_i2_framing();
   send_window(sets, 8);
   wait_drained();
   check(model.framings == 2, $sformatf("I2: %0d framing events", model.framings));
+  check(model.long_framed == 1, "I2: no window of more than 64 sets closed by framing");
+  check(model.take_with_tick > 0, "I2: no take met a drain tick");
   read_all();
 endtask
 
@@ -991,6 +993,8 @@ task automatic test_settings_timing();
   end
   wait_drained();
   read_all();
+  check(model.write_at_open >= 5, $sformatf("settings: %0d writes completed at a set 0 take",
+                                            model.write_at_open));
 endtask
 
 // ref_clear completing from 2 edges before to 2 edges after a set 0 take; a
@@ -1159,6 +1163,7 @@ task automatic test_cnt_clear();
     read_all();
   end
   wait_drained();
+  check(model.cnt_clear_at_copy == 1, "cnt_clear: no clear completed at a snapshot copy");
 endtask
 
 // Random windows, lengths, gaps, rates, settings and bursts
@@ -1326,6 +1331,8 @@ task automatic test_flags();
   end
   wait_drained();
   read_all();
+  check(model.clears_met() >= 2, $sformatf("flags: %0d clears met a set at their edge",
+                                           model.clears_met()));
 endtask
 
 // Window past 65,535 sets, so its length saturates

@@ -84,6 +84,7 @@ package imf_ifm_model_pkg;
 
   // One sticky flag whose set edge may be known only within a range
   class imf_ifm_flag_model;
+    int     met;
     bit     set_sure;
     bit     maybe;
     longint last_clear;
@@ -91,6 +92,7 @@ package imf_ifm_model_pkg;
     longint pend_late[$];
 
     function new();
+      met = 0;
       clear_all();
     endfunction
 
@@ -103,11 +105,13 @@ package imf_ifm_model_pkg;
     endfunction
 
     function void raise(longint early, longint late);
+      if (early == last_clear && late == last_clear) met++;
       pend_early.push_back(early);
       pend_late.push_back(late);
     endfunction
 
     function void clear_at(longint at);
+      foreach (pend_early[i]) if (pend_early[i] == at && pend_late[i] == at) met++;
       set_sure = 0;
       maybe = 0;
       last_clear = at;
@@ -235,6 +239,14 @@ package imf_ifm_model_pkg;
     longint                windows_refused;
     longint                overruns;
     longint                framings;
+
+    // Events that tests aim at, counted so that a test can check it reached them
+    longint                take_with_tick;
+    longint                cnt_clear_at_copy;
+    longint                write_at_open;
+    longint                long_framed;
+    bit                    write_done_now;
+    bit                    tick_now;
     bit                    trace;
 
     function new();
@@ -248,6 +260,10 @@ package imf_ifm_model_pkg;
       windows_refused = 0;
       overruns = 0;
       framings = 0;
+      take_with_tick = 0;
+      cnt_clear_at_copy = 0;
+      write_at_open = 0;
+      long_framed = 0;
       next_id = 0;
       reset();
     endfunction
@@ -562,6 +578,7 @@ package imf_ifm_model_pkg;
         return;
       end
       send(w, t);
+      tick_now = 1;
       w.ticks_left--;
       w.next_tick += TakeGap;
       if (w.ticks_left == 0) begin
@@ -587,6 +604,7 @@ package imf_ifm_model_pkg;
       if (rx.first) begin
         dropping = 0;
         if (open) begin
+          if (current.length > WindowDelay) long_framed++;
           flag_input(IfmFlagFraming, t);
           close(t, 1);
           tick(t);
@@ -598,6 +616,7 @@ package imf_ifm_model_pkg;
           if (trace) $display("MODEL edge %0d: window refused", t);
           return;
         end
+        if (write_done_now) write_at_open++;
         current = new(next_id++, settings());
         ref_clear_pending = 0;
         windows_opened++;
@@ -609,6 +628,7 @@ package imf_ifm_model_pkg;
         end else flag_input(IfmFlagFraming, t);
         return;
       end
+      if (tick_now) take_with_tick++;
       detect(current, rx.data, t);
       current.stored.push_back(rx.data);
       current.take_edge.push_back(t);
@@ -645,17 +665,22 @@ package imf_ifm_model_pkg;
       bit cnt_clear = 0;
       bit any_irq, irq_unknown;
       now = t;
+      write_done_now = 0;
+      tick_now = 0;
 
       // Complete the bus access of the setup two edges back
       if (bus_busy && t == bus_active.setup + 2) begin
-        if (bus_active.write)
+        if (bus_active.write) begin
           bus_active.err = write_reg(bus_active.addr, bus_active.wdata, bus_active.strb, cnt_clear);
+          write_done_now = !bus_active.err;
+        end
         bus_done = bus_active;
         bus_done_valid = 1;
         bus_busy = 0;
       end
 
       // Copy snapshots and raise the flags due now
+      if (copies.size() != 0 && copies[0].edge_no == t && cnt_clear) cnt_clear_at_copy++;
       copy_due(t);
       if (cnt_clear) begin
         cnt_windows = 0;
@@ -696,6 +721,13 @@ package imf_ifm_model_pkg;
       irq_known[0] = irq_known[1];
       irq_expect[1] = any_irq;
       irq_known[1] = any_irq || !irq_unknown;
+    endfunction
+
+    // Bus clears that met a flag set at the same edge
+    function int clears_met();
+      int total = 0;
+      foreach (flags[i]) total += flags[i].met;
+      return total;
     endfunction
 
     // Expected irq_o at the edge after the one just stepped

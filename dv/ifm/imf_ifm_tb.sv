@@ -153,6 +153,9 @@ module imf_ifm_tb;
     $display("SCOREBOARD outputs checked %0d, reads checked %0d, writes checked %0d, edges %0d",
              outputs_checked, reads_checked, writes_checked, edge_count);
     $display("SCOREBOARD reads left unchecked while REF_LEVEL settles %0d", reads_unchecked);
+    $display("EVENTS takes with a tick %0d, long windows framed %0d, writes at a set 0 take %0d, cnt_clear at a copy %0d, flag clears met by a set %0d",
+             model.take_with_tick, model.long_framed, model.write_at_open,
+             model.cnt_clear_at_copy, model.clears_met());
     $display("MODEL sets taken %0d sent %0d, windows opened %0d done %0d refused %0d",
              model.sets_taken, model.sets_sent, model.windows_opened, model.windows_done,
              model.windows_refused);
