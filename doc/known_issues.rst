@@ -42,7 +42,8 @@ Tests kept while they fail
        middle of the burst then trains the reference level upwards. A mask
        of exactly the burst's sets would leave 1.6 dB and 1.8 dB. With
        ``THRESH`` = 0x0A102000 (floor 8,192, k = 4.0, shift 10) and the other
-       settings at their reset values the same runs give 1.9 dB and 1.8 dB. The block and the model agree on every output, and
+       settings at their reset values the same runs give 1.9 dB and 1.8 dB,
+       and seeds 3 to 6 give at most 2.1 dB. The block and the model agree on every output, and
        ``make test`` runs the three scene tests.
    * - ``scene_removal`` seeds 1 and 2 (``dv/ifm/scene.list``)
      - The burst-removal target is missed at the recommended settings.
