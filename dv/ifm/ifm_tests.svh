@@ -259,7 +259,7 @@ task automatic test_model_regs();
   imf_ifm_bus_pred_t p;
   longint t = 1;
   p = probe_bus(m, t, 0, IfmRegThresh, 0);
-  check(!p.err && p.rdata == 32'h0620_0040, $sformatf("regs: THRESH reset 0x%08h", p.rdata));
+  check(!p.err && p.rdata == 32'h0A10_2000, $sformatf("regs: THRESH reset 0x%08h", p.rdata));
   p = probe_bus(m, t, 0, IfmRegMask, 0);
   check(!p.err && p.rdata == 32'h0404_0404, $sformatf("regs: MASK reset 0x%08h", p.rdata));
   p = probe_bus(m, t, 1, IfmRegThresh, 32'h0000_0000, 4'h8);
@@ -267,7 +267,7 @@ task automatic test_model_regs();
   p = probe_bus(m, t, 1, IfmRegThresh, 32'h0000_0000, 4'h3);
   check(!p.err, "regs: THRESH floor write refused");
   p = probe_bus(m, t, 0, IfmRegThresh, 0);
-  check(p.rdata == 32'h0620_0000, $sformatf("regs: THRESH after floor write 0x%08h", p.rdata));
+  check(p.rdata == 32'h0A10_0000, $sformatf("regs: THRESH after floor write 0x%08h", p.rdata));
   p = probe_bus(m, t, 1, IfmRegMask, 32'h0000_0011, 4'h1);
   check(p.err, "regs: vote 17 accepted");
   p = probe_bus(m, t, 1, IfmRegMask, 32'h0700_0010, 4'hF);
@@ -449,7 +449,7 @@ typedef struct {
 } ifm_cfg_t;
 
 function automatic ifm_cfg_t default_cfg();
-  return '{4'hB, 16'd64, 8'd32, 4'd6, 16'd32767, 5'd4, 5'd4, 5'd4, 3'd4, 13'd64};
+  return '{4'hB, 16'd8192, 8'd16, 4'd10, 16'd32767, 5'd4, 5'd4, 5'd4, 3'd4, 13'd64};
 endfunction
 
 function automatic ifm_cfg_t random_cfg();
@@ -922,48 +922,72 @@ task automatic test_i4_bootstrap();
   end
 endtask
 
-// Settings written during a window act at the next one, also at the set 0 edge
+// Settings written during a window act at the next one; each register in
+// turn gets a write completing from 2 edges before to 2 edges after set 0
 task automatic test_settings_timing();
   scene_t scene;
   logic [255:0] sets[$];
   bit err;
   longint t0;
   reg_write(IfmRegCtrl, 32'h10F);
-  for (int offset = -3; offset <= 3; offset++) begin
-    ifm_cfg_t cfg = random_cfg();
-    scene = quiet_scene(70);
-    add_burst(scene, 20, 3, 16'hFFFF, 20000);
-    random_bursts(scene);
-    render(scene, sets);
-    t0 = edge_count + 40;
-    fork
-      begin
-        wait_edge(t0);
-        send_window(sets, 8);
-      end
-      begin
-        write_at(t0 + offset, IfmRegMask, {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0,
-                                           cfg.guard_pre, 3'd0, cfg.vote}, err);
-        write_at(t0 + 60 + offset, IfmRegThresh, {4'd0, cfg.shift, cfg.k, cfg.floor_value},
-                 err);
-        write_at(t0 + 120, IfmRegCtrl, {24'd0, 4'd0, cfg.modes | 4'b0001}, err);
-        write_at(t0 + 200, IfmRegMaxMasked, {19'd0, cfg.max_masked}, err);
-        write_at(t0 + 240, IfmRegClip, {16'd0, cfg.clip}, err);
-      end
-    join
+  for (int target = 0; target < 5; target++) begin
+    for (int offset = -2; offset <= 2; offset++) begin
+      ifm_cfg_t cfg = random_cfg();
+      logic [11:0] addr;
+      logic [31:0] value;
+      cfg.modes[0] = 1'b1;
+      case (target)
+        0: begin
+          addr = IfmRegMask;
+          value = {5'd0, cfg.taper, 3'd0, cfg.guard_post, 3'd0, cfg.guard_pre, 3'd0, cfg.vote};
+        end
+        1: begin
+          addr = IfmRegThresh;
+          value = {4'd0, cfg.shift, cfg.k, cfg.floor_value};
+        end
+        2: begin
+          addr = IfmRegClip;
+          value = {16'd0, 16'(rnd_range(1500, 4000))};
+        end
+        3: begin
+          addr = IfmRegMaxMasked;
+          value = {19'd0, 13'(rnd_range(0, 12))};
+        end
+        default: begin
+          addr = IfmRegCtrl;
+          value = {28'd0, cfg.modes};
+        end
+      endcase
+      scene = quiet_scene(40);
+      add_burst(scene, 20, 3, 16'hFFFF, 20000);
+      random_bursts(scene);
+      render(scene, sets);
+      t0 = edge_count + 40;
+      fork
+        begin
+          wait_edge(t0);
+          send_window(sets, 8);
+        end
+        begin
+          write_at(t0 + offset, addr, value, err);
+          check(!err, "settings: write refused");
+        end
+      join
+    end
   end
   wait_drained();
   read_all();
 endtask
 
-// ref_clear between windows, inside one, at the set 0 edge and one edge after
+// ref_clear completing from 2 edges before to 2 edges after a set 0 take; a
+// request after the take is carried by the next window
 task automatic test_ref_clear();
   logic [255:0] sets[$];
   logic [31:0] data;
   bit err;
   longint t0;
-  reg_write(IfmRegCtrl, 32'h10D);
-  for (int offset = -2; offset <= 2; offset++) begin
+  reg_write(IfmRegCtrl, 32'h00D);
+  for (int offset = -2; offset <= 3; offset++) begin
     scene_t scene = quiet_scene(40);
     scene.noise = 100;
     render(scene, sets);
@@ -973,35 +997,42 @@ task automatic test_ref_clear();
         wait_edge(t0);
         send_window(sets, 8);
       end
-      begin
-        write_at(t0 + offset, IfmRegCtrl, 32'h10F, err);
+      if (offset <= 2) begin
+        write_at(t0 + offset, IfmRegCtrl, 32'h10D, err);
         apb_read(IfmRegCtrl, data, err);
-        write_at(t0 + 100, IfmRegCtrl, 32'h10D, err);
+        idle(20);
         apb_read(IfmRegCtrl, data, err);
       end
     join
     idle(int'(RefSettle));
     for (int s = 0; s < NumStreams; s++) reg_read(IfmWinRefLevel + 12'(4 * s), data);
   end
+
+  // Two requests before one window, then a write of 0 to the bit
   reg_write(IfmRegCtrl, 32'h107);
   reg_write(IfmRegCtrl, 32'h107);
+  reg_write(IfmRegCtrl, 32'h007);
+  reg_read(IfmRegCtrl, data);
   send_scene(quiet_scene(10), 8);
   wait_drained();
   read_all();
 endtask
 
-// Window longer than 8,191 sets, with every set masked on one stream
+// Windows longer than 8,191 sets with one stream masked on every set, so its
+// count saturates; MAX_MASKED of 8,191 keeps the window repairable, 8,190 not
 task automatic test_long_window();
-  scene_t scene;
   ifm_cfg_t cfg = default_cfg();
   cfg.modes = 4'b0111;
   cfg.clip = 16'd2000;
-  write_cfg(cfg);
-  scene = quiet_scene(8300);
-  add_burst(scene, 0, 8300, 16'h0001, 3000);
-  add_burst(scene, 5000, 100, 16'hFF00, 3000);
-  set_watchdog(200_000);
-  send_scene(scene, 8);
+  set_watchdog(300_000);
+  for (int i = 0; i < 2; i++) begin
+    scene_t scene = quiet_scene(8300 - 100 * i);
+    cfg.max_masked = 13'(8191 - i);
+    write_cfg(cfg);
+    add_burst(scene, 0, 8300, 16'h0001, 3000);
+    add_burst(scene, 5000, 100, 16'hFF00, 3000);
+    send_scene(scene, 8);
+  end
   wait_drained();
   read_all();
 endtask
@@ -1050,6 +1081,23 @@ task automatic test_input_errors();
   idle(7);
   wait_drained();
   read_all();
+
+  // Framing close of an open window as the fourth waiting one, then refusal
+  make_window(sets, 64, 10, 2, 16'hFFFF, 20000);
+  send_window(sets, 8);
+  for (int i = 0; i < 2; i++) send_window('{quiet_set(i, 0)}, 8);
+  send_set(quiet_set(3, 0), 1'b1, 1'b0);
+  idle(7);
+  send_set(quiet_set(4, 0), 1'b0, 1'b0);
+  idle(7);
+  send_set(quiet_set(5, 0), 1'b1, 1'b0);
+  idle(7);
+  reg_read(IfmRegStatus, data);
+  reg_read(IfmRegFlags, data);
+  send_set(quiet_set(6, 0), 1'b0, 1'b1);
+  idle(7);
+  wait_drained();
+  reg_write(IfmRegFlags, 32'h1F);
 
   // Refusal while windows wait, a first inside a dropped window, then recovery
   make_window(sets, 64, 10, 2, 16'hFFFF, 20000);
@@ -1266,6 +1314,136 @@ task automatic test_flags();
   read_all();
 endtask
 
+// Window past 65,535 sets, so its length saturates
+task automatic test_huge_window();
+  scene_t scene;
+  ifm_cfg_t cfg = default_cfg();
+  cfg.modes = 4'b0111;
+  cfg.clip = 16'd2000;
+  write_cfg(cfg);
+  scene = quiet_scene(65600);
+  scene.amplitude = 500;
+  add_burst(scene, 0, 65600, 16'h8000, 3000);
+  add_burst(scene, 30000, 9000, 16'h0001, 3000);
+  set_watchdog(800_000);
+  send_scene(scene, 8);
+  wait_drained();
+  read_all();
+endtask
+
+// Dense traffic: short windows at the full rate, so the queue fills and
+// windows are refused, with framing, spacing errors and setting changes
+task automatic test_random_dense(input int windows);
+  reg_write(IfmRegCtrl, 32'h10F);
+  reg_write(IfmRegIrqEn, 32'h1F);
+  fork
+    for (int w = 0; w < windows; w++) begin
+      int length = (rnd_range(0, 4) == 0) ? rnd_range(60, 90) : rnd_range(1, 6);
+      scene_t scene = quiet_scene(length);
+      logic [255:0] sets[$];
+      random_bursts(scene);
+      render(scene, sets);
+      foreach (sets[n]) begin
+        bit last = (n == sets.size() - 1) && (rnd_range(0, 5) != 0);
+        int gap = (rnd_range(0, 30) == 0) ? rnd_range(1, 7) : 8;
+        send_set(sets[n], n == 0, last);
+        idle(gap - 1);
+      end
+    end
+    for (int i = 0; i < windows / 2; i++) begin
+      bit err;
+      idle(rnd_range(0, 60));
+      case (rnd_range(0, 5))
+        0: write_cfg(random_cfg());
+        1: apb_write(IfmRegFlags, rnd(), err);
+        2: apb_write(IfmRegCtrl, {22'd0, rnd_range(0, 3) == 0, rnd_range(0, 3) == 0, 4'd0,
+                                  4'(rnd())}, err);
+        default: read_some(4);
+      endcase
+    end
+  join
+  wait_drained();
+  read_all();
+  $display("DENSE sets taken %0d sent %0d, windows %0d, refused %0d, overruns %0d, framings %0d",
+           model.sets_taken, model.sets_sent, model.windows_opened, model.windows_refused,
+           model.overruns, model.framings);
+  check(model.windows_refused > 0, "dense: no window was refused");
+endtask
+
+// STATUS and FLAGS read at every clock offset around closes, ticks and refusals
+task automatic test_status_walk();
+  reg_write(IfmRegCtrl, 32'h10B);
+  reg_write(IfmRegClip, 32'd2900);
+  reg_write(IfmRegIrqEn, 32'h1F);
+  for (int phase = 0; phase < 8; phase++) begin
+    fork
+      begin
+        send_scene(quiet_scene(70), 8);
+        for (int i = 0; i < 8; i++) send_scene(quiet_scene(1 + i % 2), 8);
+      end
+      begin
+        logic [31:0] data;
+        bit err;
+        idle(phase);
+        for (int i = 0; i < 250; i++) begin
+          apb_read((i % 2 == 0) ? IfmRegStatus : IfmRegFlags, data, err);
+          if (i % 40 == 39) apb_write(IfmRegFlags, 32'h1F, err);
+        end
+      end
+    join
+    wait_drained();
+  end
+  read_all();
+endtask
+
+// Differences placed on the floor, on k times R8 and one above, and samples on
+// the clip level, each built from the model's R of the stream before the set,
+// after 30 sets on the floor that raise R from zero
+task automatic test_thresholds();
+  int floors[3] = '{20, 40, 300};
+  int ks[3] = '{128, 32, 255};
+  int equal = 0;
+  reg_write(IfmRegMask, 32'h0301_0210);
+  foreach (floors[i]) begin
+    logic [SetW-1:0] set;
+    int x[NumStreams];
+    int clip_level = 1000 + 500 * i;
+    reg_write(IfmRegThresh, {4'(3 + 4 * i), 8'(ks[i]), 16'(floors[i])});
+    reg_write(IfmRegClip, clip_level);
+    reg_write(IfmRegCtrl, 32'h105);
+    foreach (x[s]) x[s] = 0;
+    for (int n = 0; n < 120; n++) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        longint r8 = model.ref_level[s] >>> 15;
+        longint level = longint'(ks[i]) * r8;
+        int a;
+        case (s % 6)
+          0: a = int'(level / 1024);
+          1: a = int'(level / 1024) + 1;
+          2: a = floors[i];
+          3: a = floors[i] + 1;
+          4: a = (n % 3 == 0) ? floors[i] + 5 : rnd_range(0, floors[i] + 2);
+          default: a = int'(level / 1024) + ((n % 2 == 0) ? 0 : 1);
+        endcase
+        if (n < 30) a = floors[i];
+        if (a > 20000) a = 20000;
+        if (n > 0 && s % 6 == 0 && longint'(a) * 1024 == level && a > floors[i]) equal++;
+        if (n == 0) x[s] = 0;
+        else x[s] = (x[s] > 0) ? x[s] - a : x[s] + a;
+        if (s == 15 && n % 10 == 5) x[s] = (n % 20 == 5) ? clip_level : -clip_level + 1;
+        if (s == 14 && n % 10 == 5) x[s] = (n % 20 == 5) ? clip_level - 1 : -clip_level;
+        set[SampleW*s+:SampleW] = SampleW'(x[s]);
+      end
+      send_set(set, n == 0, n == 119);
+      idle(7);
+    end
+  end
+  wait_drained();
+  read_all();
+  $display("THRESHOLDS %0d differences exactly on k times R8 above the floor", equal);
+  check(equal > 0, "thresholds: no difference fell exactly on k times R8");
+endtask
+
 // Dispatch
 task automatic ifm_test(input string name, output bit found);
   found = 1'b1;
@@ -1299,6 +1477,10 @@ task automatic ifm_test(input string name, output bit found);
     "reset": test_reset();
     "throughput": test_throughput();
     "latency": test_latency();
+    "huge_window": test_huge_window();
+    "random_dense": test_random_dense(300);
+    "status_walk": test_status_walk();
+    "thresholds": test_thresholds();
     "flags": test_flags();
     default: found = 1'b0;
   endcase

@@ -93,6 +93,7 @@ module imf_ifm_tb;
   // Scoreboard figures
   longint          outputs_checked = 0;
   longint          reads_checked = 0;
+  longint          reads_unchecked = 0;
   longint          writes_checked = 0;
   longint          accesses_seen = 0;
   longint          delay_min = 0;
@@ -151,6 +152,7 @@ module imf_ifm_tb;
                          model.expected.size(), model.expected[0].edge_no));
     $display("SCOREBOARD outputs checked %0d, reads checked %0d, writes checked %0d, edges %0d",
              outputs_checked, reads_checked, writes_checked, edge_count);
+    $display("SCOREBOARD reads left unchecked while REF_LEVEL settles %0d", reads_unchecked);
     $display("MODEL sets taken %0d sent %0d, windows opened %0d done %0d refused %0d",
              model.sets_taken, model.sets_sent, model.windows_opened, model.windows_done,
              model.windows_refused);
@@ -177,7 +179,10 @@ module imf_ifm_tb;
   // Test selection
   initial begin
     bit found;
-    rst_n = 1'b0;
+
+    // Start high and fall before the first edge, so that a design started
+    // from random state sees the falling edge of its asynchronous reset
+    rst_n = 1'b1;
     bus_idle();
     rx_idle();
     model = new();
@@ -191,7 +196,7 @@ module imf_ifm_tb;
     if (rng_state == 0) rng_state = 1;
     $display("TEST %s starts with seed %0d", test_name, seed);
 
-    reset_dut(4);
+    #0.5 reset_dut(4);
     ifm_test(test_name, found);
     if (!found) scene_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));

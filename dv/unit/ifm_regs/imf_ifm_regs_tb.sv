@@ -25,7 +25,7 @@ module imf_ifm_regs_tb;
   localparam int RefLevels = 16;
 
   localparam logic [31:0] IdExpected = 32'h4946_4D01;
-  localparam logic [31:0] ThreshInit = 32'h0620_0040;
+  localparam logic [31:0] ThreshInit = 32'h0A10_2000;
   localparam logic [31:0] ClipInit = 32'h0000_7FFF;
   localparam logic [31:0] MaskInit = 32'h0404_0404;
   localparam logic [31:0] MaxMaskedInit = 32'h0000_0040;
@@ -155,9 +155,9 @@ module imf_ifm_regs_tb;
   task automatic m_reset();
     m_mode       = '0;
     m_irq_en     = '0;
-    m_floor      = 16'd64;
-    m_k          = 8'd32;
-    m_shift      = 4'd6;
+    m_floor      = 16'd8192;
+    m_k          = 8'd16;
+    m_shift      = 4'd10;
     m_clip       = 16'd32767;
     m_vote       = 5'd4;
     m_guard_pre  = 5'd4;
@@ -204,7 +204,7 @@ module imf_ifm_regs_tb;
           data = IdExpected;
           err  = write;
         end
-        ACtrl:            data = {22'b0, 1'b0, m_ref_clear, 4'b0, m_mode};
+        ACtrl:            data = {22'b0, 1'b0, m_ref_clear && !ref_clear_taken, 4'b0, m_mode};
         AStatus: begin
           data = {27'b0, status.queue, status.refused, status.open};
           err  = write;
@@ -641,8 +641,8 @@ module imf_ifm_regs_tb;
     for (int s = 0; s < RefLevels; s++) begin
       read_expect(ARefLevel + 12'(4 * s), ref_level[s][39:8], $sformatf("REF_LEVEL %0d", s));
     end
-    if (cfg.det.detect_en !== 1'b0 || cfg.det.ref_clear !== 1'b0 || cfg.det.floor !== 16'd64
-        || cfg.det.k !== 8'd32 || cfg.det.shift !== 4'd6 || cfg.det.clip !== 16'd32767
+    if (cfg.det.detect_en !== 1'b0 || cfg.det.ref_clear !== 1'b0 || cfg.det.floor !== 16'd8192
+        || cfg.det.k !== 8'd16 || cfg.det.shift !== 4'd10 || cfg.det.clip !== 16'd32767
         || cfg.mask.per_stream_en !== 1'b0 || cfg.mask.joint_en !== 1'b0 || cfg.mask.vote !== 5'd4
         || cfg.mask.guard_pre !== 5'd4 || cfg.mask.guard_post !== 5'd4 || cfg.out.repair_en !== 1'b0
         || cfg.out.taper !== 3'd4 || cfg.out.max_masked !== 13'd64)
@@ -959,7 +959,8 @@ module imf_ifm_regs_tb;
   endtask
 
   task automatic check_ref_clear();
-    longint s;
+    longint      s;
+    logic [31:0] rdata;
     $display("ifm_regs: ref_clear");
 
     // Pending from s + 2 and cleared at the take
@@ -1001,6 +1002,23 @@ module imf_ifm_regs_tb;
     join
     read_expect(ACtrl, 32'h0000_0100, "request written at a take");
     pulse("taken", next_edge());
+
+    // The request reads as gone from the edge of the take, set one edge before
+    write_ok(ACtrl, 32'h0000_0100);
+    s = next_edge();
+    fork
+      read(ACtrl, rdata);
+      pulse("taken", s + 2);
+    join
+    if (rdata !== 32'h0000_0100) fail($sformatf("CTRL read 0x%0h one edge before the take", rdata));
+    write_ok(ACtrl, 32'h0000_0100);
+    s = next_edge();
+    fork
+      read(ACtrl, rdata);
+      pulse("taken", s + 1);
+    join
+    if (rdata !== 32'h0) fail($sformatf("CTRL read 0x%0h at the edge of the take", rdata));
+    if (cfg.det.ref_clear !== 1'b0) fail("ref_clear pending after the take");
 
     // No strobe on byte 1, no request
     write_ok(ACtrl, 32'h0000_0100, 4'b1101);
