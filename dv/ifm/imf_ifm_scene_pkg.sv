@@ -86,7 +86,6 @@ package imf_ifm_scene_pkg;
     int unsigned sets;
     real noise_rms;
     real burst_peak;
-    real gain;
 
     // Targets, fixed for the scene
     real target_freq[NumTargets];
@@ -114,7 +113,6 @@ package imf_ifm_scene_pkg;
       seed = scene_seed;
       sets = window_sets;
       noise_rms = NoiseRms;
-      gain = 1.0;
       burst_peak = BeatRms * $pow(10.0, BurstPeakDb / 20.0);
       void'($urandom(mix_seed(seed, 32'hFFFF_FFFF)));
 
@@ -217,11 +215,11 @@ package imf_ifm_scene_pkg;
       end
     endfunction
 
-    // Sets of the window drawn last, scaled by gain and quantized
+    // Sets of the window drawn last, quantized
     function set_t clean_set(int unsigned n);
       sample_row_t row;
       for (int s = 0; s < NumStreams; s++) begin
-        row[s] = quantize(gain * clean[n][s]);
+        row[s] = quantize(clean[n][s]);
       end
       return pack_row(row);
     endfunction
@@ -229,7 +227,7 @@ package imf_ifm_scene_pkg;
     function set_t interfered_set(int unsigned n);
       sample_row_t row;
       for (int s = 0; s < NumStreams; s++) begin
-        row[s] = quantize(gain * (clean[n][s] + interference[n][s]));
+        row[s] = quantize(clean[n][s] + interference[n][s]);
       end
       return pack_row(row);
     endfunction

@@ -27,12 +27,6 @@ module imf_ifm_joint_tb;
   localparam logic [30:0] StartWord = {7'd118, 24'hC00000};
   localparam logic [31:0] Slope = 32'h0026_6666;
 
-  // Receiver gain of the scene
-  // The scene runs 20 dB below its own level, where the reference levels
-  // settle within the first window after the clear, so that the frame shows
-  // masks on the bursts rather than on whole windows.
-  localparam real SceneGainDb = -20.0;
-
   // Recommended interference settings with a reference clear
   localparam logic [IfmDataW-1:0] IfmCtrlRecommended = 32'h0000_010B;
 
@@ -433,7 +427,6 @@ module imf_ifm_joint_tb;
     $display("TEST %s starts with seed %0d", test_name, seed);
     model = new();
     scene = new(seed, WindowSets);
-    scene.gain = $pow(10.0, SceneGainDb / 20.0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
