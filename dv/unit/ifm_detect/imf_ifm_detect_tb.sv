@@ -355,6 +355,21 @@ module imf_ifm_detect_tb;
     det.floor     = FloorReset;
     for (int w = 0; w < 6; w++) run_window(1, det, 500, 0, 8, 12);
     run_window(30, det, 200, 1, 8, 8);
+
+    $display("detect_cases: reset in the middle of a window, then a window without ref_clear");
+    det.ref_clear = 1'b0;
+    run_window(20, det, 200, 1, 8, 8);
+    for (int s = 0; s < NumStreams; s++) samples[s] = SampleW'($urandom);
+    drive_set(samples, 1'b0, 20, det, mask, 11);
+    rst_n = 1'b0;
+    expected.delete();
+    level_due.delete();
+    clip_queue.delete();
+    for (int s = 0; s < NumStreams; s++) model_ref[s] = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    run_window(30, det, 200, 1, 8, 8);
   endtask
 
   initial begin

@@ -7,8 +7,9 @@ module imf_ifm_mask_tb;
 
   localparam int ReportLimit = 20;
   localparam int MaxWaiting = QueueDepth;
-  localparam longint unsigned FlagDelay = longint'(BeatStart + DetectLat);
-  localparam longint unsigned DistDelay = longint'(MaskEdge + 1);
+  localparam longint unsigned FlagDelay = longint'(BeatStart) + longint'(DetectLat);
+  localparam longint unsigned DistDelay = longint'(MaskEdge) + 1;
+  localparam longint unsigned TakeGap = longint'(SetPeriod);
   localparam longint unsigned Watchdog = 64'd4_000_000;
 
   logic          clk;
@@ -73,6 +74,7 @@ module imf_ifm_mask_tb;
   int              idle_pct;
   int              framing_rate;
   int unsigned     framings;
+  int unsigned     resets;
 
   function automatic void fail(input string message);
     errors++;
@@ -232,7 +234,7 @@ module imf_ifm_mask_tb;
       w.out_next = n - DelaySets + 1;
       take_outputs++;
     end
-    if (w.taken == w.target) close_window(e + SetPeriod);
+    if (w.taken == w.target) close_window(e + TakeGap);
   endfunction
 
   // Close the open window, ready for its first tick at edge ready
@@ -262,7 +264,7 @@ module imf_ifm_mask_tb;
       plan_output(w, w.out_next, e);
       w.out_next++;
       ticks++;
-      chain_ready = e + SetPeriod;
+      chain_ready = e + TakeGap;
       if (w.out_next == w.taken) begin
         void'(waiting.pop_front());
         windows_done++;
@@ -316,11 +318,12 @@ module imf_ifm_mask_tb;
     end
   end
 
-  // Run the schedule for a number of clocks, then drain
-  task automatic run(input longint unsigned clocks);
+  // Run the schedule for a number of clocks, then drain unless told to stop
+  task automatic run(input longint unsigned clocks, input bit drain = 1'b1);
     longint unsigned stop;
     stop = cycle + clocks;
-    while (cycle < stop || open_window != null || waiting.size() != 0 || dist_plan.size() != 0) begin
+    while (cycle < stop || (drain && (open_window != null || waiting.size() != 0
+                                      || dist_plan.size() != 0))) begin
       longint unsigned e;
       e = cycle + 1;
       if (cycle >= stop) idle_pct = 100;
@@ -333,6 +336,27 @@ module imf_ifm_mask_tb;
     end
     flag = '0;
     op   = '0;
+  endtask
+
+  // Reset in the middle of the traffic, losing every window in flight
+  // The history keeps its rows, and the slots start again from 0, so the
+  // first sets after the reset land on rows full of old flags.
+  task automatic reset_midway();
+    $display("%s: reset at clock %0d with %0d windows waiting", test_name, cycle,
+             waiting.size());
+    rst_n = 1'b0;
+    flag_plan.delete();
+    op_plan.delete();
+    dist_plan.delete();
+    waiting.delete();
+    open_window = null;
+    occupancy   = 0;
+    slot_count  = 0;
+    chain_ready = 0;
+    repeat (3) @(negedge clk);
+    rst_n     = 1'b1;
+    next_take = cycle + 1 + longint'($urandom_range(0, 20));
+    resets++;
   endtask
 
   initial begin
@@ -362,6 +386,7 @@ module imf_ifm_mask_tb;
     idle_pct      = 10;
     framing_rate  = 0;
     framings      = 0;
+    resets        = 0;
 
     // Reset
     rst_n = 1'b0;
@@ -389,6 +414,18 @@ module imf_ifm_mask_tb;
         framing_rate = 8;
         run(60000);
       end
+      "mask_reset": begin
+        $display("mask_reset: resets in the middle of long and short windows");
+        framing_rate = 8;
+        for (int round = 0; round < 6; round++) begin
+          length_kind = round % 3;
+          idle_pct    = (round % 3 == 0) ? 0 : 10;
+          run(longint'($urandom_range(3000, 9000)), 1'b0);
+          reset_midway();
+        end
+        idle_pct = 10;
+        run(20000);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) @(negedge clk);
@@ -399,6 +436,7 @@ module imf_ifm_mask_tb;
     $display("%s: %0d masked stream outputs, %0d with a distance of 1 to 31", test_name,
              masked_seen, near_seen);
     if (dists_checked == 0 || masked_seen == 0 || near_seen == 0) fail("too little was checked");
+    if (test_name == "mask_reset" && resets == 0) fail("no reset was applied");
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
     end else begin
