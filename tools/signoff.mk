@@ -22,16 +22,29 @@ EQCHECK_WALL ?= 3600
 EQCHECK_THREADS ?= $(BUILD_THREADS)
 
 # Gate-level runs of the top-level bench
+# Each block has its own bench, tests and unknown-state check
 GATESIM_DIR := $(BUILD)/gatesim
+ifeq ($(TOP),imf_ifm_top)
+GATESIM_TEST ?= i3_sustained_8
+GATESIM_XTEST ?= reset
+GATESIM_GATE_LIST := $(IMF_ROOT)/dv/gate/imf_ifm_gate.f
+GATESIM_TB_LIST := $(IMF_ROOT)/dv/gate/imf_ifm_gate_tb.f
+GATESIM_TB_TOP := imf_ifm_tb
+GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_ifm_gate_xcheck.sv
+else
 GATESIM_TEST ?= recipe
 GATESIM_XTEST ?= reset_midframe
+GATESIM_GATE_LIST := $(IMF_ROOT)/dv/gate/imf_gate.f
+GATESIM_TB_LIST := $(TB_LIST)
+GATESIM_TB_TOP := $(TB_TOP)
+GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_gate_xcheck.sv
+endif
 GATESIM_SEED ?= 1
 GATESIM_TIMEOUT ?= 1800
 GATESIM_CELLS = $(wildcard $(SIGNOFF_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(SIGNOFF_PLATFORM)/verilog/stdcell/empty.v
 GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) -nospecify \
-  $(addprefix -v ,$(GATESIM_CELLS)) -f $(IMF_ROOT)/dv/gate/imf_gate.f
-GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_gate_xcheck.sv
+  $(addprefix -v ,$(GATESIM_CELLS)) -f $(GATESIM_GATE_LIST)
 
 .PHONY: equiv equiv-routed gatesim gatesim-routed signoff-netlist
 
@@ -140,7 +153,7 @@ define gatesim_runs
 	  log=$(1)/$$run.log; \
 	  echo "gatesim: $$run, test $$name seed $(GATESIM_SEED), log in $$log"; \
 	  timeout $(GATESIM_TIMEOUT) $(GATESIM_RUN) --cache $(1)/cache $$extra $(2) \
-	    -f $(TB_LIST) --top $(TB_TOP) --seed $(GATESIM_SEED) \
+	    -f $(GATESIM_TB_LIST) --top $(GATESIM_TB_TOP) --seed $(GATESIM_SEED) \
 	    +TEST=$$name +SEED=$(GATESIM_SEED) > $$log 2>&1; rc=$$?; \
 	  grep -E '^(TEST|SCOREBOARD|XCHECK)' $$log | sed 's/^/    /'; \
 	  verdict=PASSED; \
