@@ -1,0 +1,4 @@
++incdir+${IMF_ROOT}/rtl
+${IMF_ROOT}/rtl/imf_ifm_pkg.sv
+${IMF_ROOT}/dv/gate/imf_gate_ram.sv
+${IMF_ROOT}/dv/gate/asap7_macros.sv
