@@ -1465,6 +1465,39 @@ task automatic test_thresholds();
   check(equal > 0, "thresholds: no difference fell exactly on k times R8");
 endtask
 
+// Snapshot registers read with the setup two edges and one edge before the
+// clock of out_last_o, so the read sees the old and then the new figures
+task automatic test_snapshot_edge();
+  logic [255:0] sets[$];
+  logic [31:0] data;
+  bit err;
+  reg_write(IfmRegCtrl, 32'h10F);
+  reg_write(IfmRegMaxMasked, 32'd2);
+  for (int i = 0; i < 24; i++) begin
+    longint at;
+    logic [11:0] addr;
+    case (i / 2 % 4)
+      0: addr = IfmRegWinStatus;
+      1: addr = IfmRegCntWindows;
+      2: addr = IfmRegFlags;
+      default: addr = IfmWinCount;
+    endcase
+    make_window(sets, 1 + i % 5, 0, 3, 16'hFFFF, 25000);
+    send_window(sets, 8);
+    at = last_output_edge();
+    while (at < 0) begin
+      @(negedge clk);
+      at = last_output_edge();
+    end
+    wait_edge(at - 2 + (i % 2));
+    apb_read(addr, data, err);
+    check(model.bus_done.setup == at - 2 + (i % 2), "snapshot edge: read not at its edge");
+    wait_drained();
+    reg_write(IfmRegFlags, 32'h18);
+  end
+  read_all();
+endtask
+
 // Dispatch
 task automatic ifm_test(input string name, output bit found);
   found = 1'b1;
@@ -1502,6 +1535,7 @@ task automatic ifm_test(input string name, output bit found);
     "random_dense": test_random_dense(300);
     "status_walk": test_status_walk();
     "thresholds": test_thresholds();
+    "snapshot_edge": test_snapshot_edge();
     "flags": test_flags();
     default: found = 1'b0;
   endcase
