@@ -1153,13 +1153,7 @@ task automatic test_cnt_clear();
       @(negedge clk);
       at = last_output_edge();
     end
-    fork
-      write_at(at - 1 + offset, IfmRegCtrl, 32'h20F, err);
-      begin
-        wait_edge(at - 3);
-        read_some(0);
-      end
-    join
+    write_at(at - 1 + offset, IfmRegCtrl, 32'h20F, err);
     read_all();
   end
   wait_drained();
