@@ -97,3 +97,12 @@ Targets and checks
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and
        assertion tails included, and were not split further.
+   * - Interference block bench
+     - The specification leaves some values free, and ``dv/ifm`` does not
+       check them: ``REF_LEVEL`` for 32 clocks after a take, the clip flag
+       from 2 to 17 clocks after the take that sets it (and ``irq_o`` while
+       it is unknown), ``prdata_o`` on a refused read and ``pslverr_o``
+       outside ``pready_o``. No test reaches the saturation of the 32-bit
+       window counters, which would take over 4 billion windows. Line and
+       branch coverage is measured on the chirp controller's bench only, so
+       the interference block has no coverage figure.
