@@ -365,27 +365,18 @@ module imf_regs
 
   assign reg_write = start && pwrite_i && !dec_err;
 
-  // Decode the register and profile writes from the address alone
-  // The full decode and its error check leave too little of the clock for the
-  // write enables, so each enable repeats the one refusal that can apply to it.
+  // Decode the writes and the forwarded accesses
   always_comb begin
     for (int r = 0; r < NumRw; r++) begin
-      rw_write[r] = start && pwrite_i && (addr == rw_addr(rw_e'(r))) &&
-          !(rw_shadow(rw_e'(r)) && pending);
+      rw_write[r] = reg_write && (dec_kind == AccReg) && (addr == rw_addr(rw_e'(r)));
     end
   end
 
-  assign prof_write = start && pwrite_i && (addr[ApbAddrW-1:8] == WinProfShadow[ApbAddrW-1:8])
-                      && !pending;
-
-  // Decode the forwarded accesses from the address alone, for the same reason
-  assign tab_start = start && ((addr[ApbAddrW-1:11] == WinChirp[ApbAddrW-1:11])
-                               || (addr[ApbAddrW-1:12] == WinPcode[ApbAddrW-1:12]))
-                     && !(pwrite_i && (pending || !full_strb));
-  assign pd_start = start && (addr[ApbAddrW-1:14] == WinPd[ApbAddrW-1:14])
-                    && !(pwrite_i && !full_strb);
+  assign prof_write = reg_write && (dec_kind == AccProf);
+  assign tab_start = start && !dec_err && (dec_kind == AccTab);
+  assign pd_start = start && !dec_err && (dec_kind == AccPd);
   assign swap_mask_set = pwrite_i && pstrb_i[0] && (pwdata_i[NumProfiles-1:0] != '0);
-  assign swap_start = start && (addr == RegPdSwap) && swap_mask_set;
+  assign swap_start = start && !dec_err && (dec_kind == AccSwap) && swap_mask_set;
 
   // Write the plain registers
   always_comb begin
@@ -665,17 +656,6 @@ module imf_regs
   // Predistortion handshake
   `IMF_ASSERT(PdReqHeld_A, pd_req_o.req && !pd_rsp_i.ack |=> pd_req_o.req && $stable(pd_req_o))
   `IMF_ASSERT(PdAckWithReq_A, pd_rsp_i.ack |-> pd_req_o.req)
-
-  // Write decode against the full decode
-  for (genvar r = 0; r < NumRw; r++) begin : g_rw_check
-    localparam logic [ApbAddrW-1:0] RwAddr = rw_addr(rw_e'(r));
-    `IMF_ASSERT(RwWriteDecode_A, rw_write[r] == (reg_write && dec_kind == AccReg && addr == RwAddr))
-  end
-  `IMF_ASSERT(ProfWriteDecode_A, prof_write == (reg_write && dec_kind == AccProf))
-  `IMF_ASSERT(TabStartDecode_A, tab_start == (start && !dec_err && dec_kind == AccTab))
-  `IMF_ASSERT(PdStartDecode_A, pd_start == (start && !dec_err && dec_kind == AccPd))
-  `IMF_ASSERT(SwapStartDecode_A,
-              swap_start == (start && !dec_err && dec_kind == AccSwap && swap_mask_set))
 
   // Commit
   `IMF_ASSERT(NoShadowWriteWhilePending_A,
