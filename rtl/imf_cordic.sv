@@ -44,8 +44,6 @@ module imf_cordic
   localparam int unsigned MagProdW = MagInW + InvGainW;
   localparam int unsigned RoundLsb = ProdDrop + MagFrac - 1;
   localparam int unsigned RoundW = MagProdW - RoundLsb;
-  localparam int unsigned Reductions = InvGainW - 2;
-  localparam int unsigned QueueDepth = InvGainW + 2 * Reductions;
 
   // Turn fraction of atan(2^-i), rounded to the angle LSB
   function automatic logic [ZW-1:0] atan_step(input int unsigned i);
@@ -66,26 +64,23 @@ module imf_cordic
 
   localparam logic [InvGainW-1:0] InvGain = inverse_gain();
 
+  // Check that the product fits the shared reduction
+  if (MagProdW > CsaW || InvGainW > CsaRows) begin : g_csa_check
+    $error("imf_cordic gain product exceeds the carry-save reduction");
+  end
+
   // Multiply by the inverse gain into a sum word and a carry word
-  // Three-to-two adders take the shifted copies in turn, so no carry runs
-  // along the product here.
   function automatic logic [1:0][MagProdW-1:0] gain_product(input logic [MagInW-1:0] value);
-    logic [QueueDepth-1:0][MagProdW-1:0] queue;
-    logic [  MagProdW-1:0]               left;
-    logic [  MagProdW-1:0]               middle;
-    logic [  MagProdW-1:0]               right;
-    queue = '0;
+    imf_csa_rows_t rows;
+    imf_csa_words_t words;
+    logic [MagProdW-1:0] row_word;
+    rows = '0;
     for (int b = 0; b < InvGainW; b++) begin
-      queue[b] = (MagProdW'(value) << b) & {MagProdW{InvGain[b]}};
+      row_word = (MagProdW'(value) << b) & {MagProdW{InvGain[b]}};
+      rows[b]  = CsaW'(row_word);
     end
-    for (int step = 0; step < Reductions; step++) begin
-      left                     = queue[3*step];
-      middle                   = queue[3*step+1];
-      right                    = queue[3*step+2];
-      queue[InvGainW+2*step]   = left ^ middle ^ right;
-      queue[InvGainW+2*step+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
-    end
-    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+    words = csa_reduce(rows, InvGainW);
+    return {words[1][MagProdW-1:0], words[0][MagProdW-1:0]};
   endfunction
 
   // Count leading zeros of a sign-change mask, capped at its width

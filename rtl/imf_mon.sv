@@ -40,34 +40,33 @@ module imf_mon
   localparam int unsigned LowDevW = DevW / 2;
   localparam int unsigned HighDevW = DevW - LowDevW;
   localparam int unsigned Rows = KW + 1;
-  localparam int unsigned Reductions = Rows - 2;
-  localparam int unsigned QueueDepth = Rows + 2 * Reductions;
+
+  // Check that the product fits the shared reduction
+  if (DevW > CsaW || Rows > CsaRows) begin : g_csa_check
+    $error("imf_mon advance product exceeds the carry-save reduction");
+  end
 
   // Multiply n by the advance, modulo 2^34, into a sum word and a carry word
   // Row KW-1 carries the negative weight of the sign of n as the complement
   // of the advance, and row KW adds the one that completes the negation.
   function automatic logic [1:0][DevW-1:0] advance_product(
       input logic signed [KW-1:0] count, input logic signed [BeatNomW-1:0] advance);
-    logic [QueueDepth-1:0][DevW-1:0] queue;
-    logic [      DevW-1:0]           advance_word;
-    logic [      DevW-1:0]           left;
-    logic [      DevW-1:0]           middle;
-    logic [      DevW-1:0]           right;
-    queue        = '0;
+    imf_csa_rows_t rows;
+    imf_csa_words_t words;
+    logic [DevW-1:0] advance_word;
+    logic [DevW-1:0] row_word;
+    rows         = '0;
     advance_word = DevW'(advance);
     for (int row = 0; row < KW - 1; row++) begin
-      queue[row] = (advance_word << row) & {DevW{count[row]}};
+      row_word  = (advance_word << row) & {DevW{count[row]}};
+      rows[row] = CsaW'(row_word);
     end
-    queue[KW-1] = (~advance_word << (KW - 1)) & {DevW{count[KW-1]}};
-    queue[KW]   = DevW'(count[KW-1]) << (KW - 1);
-    for (int step = 0; step < Reductions; step++) begin
-      left                 = queue[3*step];
-      middle               = queue[3*step+1];
-      right                = queue[3*step+2];
-      queue[Rows+2*step]   = left ^ middle ^ right;
-      queue[Rows+2*step+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
-    end
-    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+    row_word   = (~advance_word << (KW - 1)) & {DevW{count[KW-1]}};
+    rows[KW-1] = CsaW'(row_word);
+    row_word   = DevW'(count[KW-1]) << (KW - 1);
+    rows[KW]   = CsaW'(row_word);
+    words      = csa_reduce(rows, Rows);
+    return {words[1][DevW-1:0], words[0][DevW-1:0]};
   endfunction
 
   // Tags that travel with a sample

@@ -26,8 +26,6 @@ module imf_pd
   localparam int unsigned NumBanks = 2;
   localparam int unsigned DiffW = PdW + 1;
   localparam int unsigned ProdW = DiffW + PdInterpW;
-  localparam int unsigned Reductions = PdInterpW - 2;
-  localparam int unsigned QueueDepth = PdInterpW + 2 * Reductions;
   localparam int unsigned UpperLsb = PdLsb + PdW;
   localparam int unsigned UpperW = FcwW - UpperLsb;
   localparam logic [PdIdxW-1:0] LastIdx = PdIdxW'(PdEntries - 1);
@@ -35,25 +33,24 @@ module imf_pd
   typedef logic [PdRamAddrW-1:0] ram_addr_t;
   typedef logic signed [KW-1:0] k_t;
 
+  // Check that the product fits the shared reduction
+  if (ProdW > CsaW || PdInterpW > CsaRows) begin : g_csa_check
+    $error("imf_pd interpolation product exceeds the carry-save reduction");
+  end
+
   // Multiply the table step by the fraction into a sum word and a carry word
   function automatic logic [1:0][ProdW-1:0] interp_product(input logic signed [DiffW-1:0] step,
                                                            input logic [PdInterpW-1:0] fraction);
-    logic [QueueDepth-1:0][ProdW-1:0] queue;
-    logic [     ProdW-1:0]            left;
-    logic [     ProdW-1:0]            middle;
-    logic [     ProdW-1:0]            right;
-    queue = '0;
+    imf_csa_rows_t rows;
+    imf_csa_words_t words;
+    logic [ProdW-1:0] row_word;
+    rows = '0;
     for (int row = 0; row < PdInterpW; row++) begin
-      queue[row] = (ProdW'(step) << row) & {ProdW{fraction[row]}};
+      row_word  = (ProdW'(step) << row) & {ProdW{fraction[row]}};
+      rows[row] = CsaW'(row_word);
     end
-    for (int reduction = 0; reduction < Reductions; reduction++) begin
-      left                           = queue[3*reduction];
-      middle                         = queue[3*reduction+1];
-      right                          = queue[3*reduction+2];
-      queue[PdInterpW+2*reduction]   = left ^ middle ^ right;
-      queue[PdInterpW+2*reduction+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
-    end
-    return {queue[QueueDepth-1], queue[QueueDepth-2]};
+    words = csa_reduce(rows, PdInterpW);
+    return {words[1][ProdW-1:0], words[0][ProdW-1:0]};
   endfunction
 
   // Slot phase

@@ -344,4 +344,40 @@ package imf_pkg;
     logic [NumProfiles-1:0] bus_touch;
   } imf_pd2cal_t;
 
+  // Carry-save reduction of partial products
+  localparam int unsigned CsaW = 40;
+  localparam int unsigned CsaRows = 19;
+  localparam int unsigned CsaDepth = CsaRows + 2 * (CsaRows - 2);
+
+  typedef logic [CsaRows-1:0][CsaW-1:0] imf_csa_rows_t;
+  typedef logic [1:0][CsaW-1:0] imf_csa_words_t;
+
+  // Reduce the first count rows to a sum word and a carry word
+  // Three-to-two adders take the rows and then their own outputs in turn, so
+  // no carry runs along a word. The count must be a constant at every call,
+  // which lets synthesis drop the unused steps and fold every index.
+  function automatic imf_csa_words_t csa_reduce(input imf_csa_rows_t rows,
+                                                input int unsigned count);
+    logic [CsaDepth-1:0][CsaW-1:0] queue;
+    logic [    CsaW-1:0]           left;
+    logic [    CsaW-1:0]           middle;
+    logic [    CsaW-1:0]           right;
+    queue = '0;
+    for (int row = 0; row < CsaRows; row++) begin
+      if (row < count) begin
+        queue[row] = rows[row];
+      end
+    end
+    for (int step = 0; step < CsaRows - 2; step++) begin
+      if (step + 2 < count) begin
+        left                  = queue[3*step];
+        middle                = queue[3*step+1];
+        right                 = queue[3*step+2];
+        queue[count+2*step]   = left ^ middle ^ right;
+        queue[count+2*step+1] = ((left & middle) | (left & right) | (middle & right)) << 1;
+      end
+    end
+    return {queue[3*count-5], queue[3*count-6]};
+  endfunction
+
 endpackage
