@@ -197,6 +197,12 @@ package imf_mon_model_pkg;
     longint unsigned rejected;
     longint unsigned ends;
 
+    // Last closed run of rejections, ended by an accepted sample or by the chirp end
+    longint unsigned runs_closed;
+    int unsigned last_run;
+    bit last_run_ended;
+    longint unsigned run_lengths[int unsigned];
+
     function new();
       reset();
     endfunction
@@ -226,6 +232,10 @@ package imf_mon_model_pkg;
       accepted = 0;
       rejected = 0;
       ends = 0;
+      runs_closed = 0;
+      last_run = 0;
+      last_run_ended = 0;
+      run_lengths.delete();
     endfunction
 
     // Strobe sampled at clock clk, arriving in the output cycle of record rec
@@ -304,6 +314,7 @@ package imf_mon_model_pkg;
         run++;
         rejected++;
         if (run > max_gap) begin
+          close_run(1'b1);
           chirp_ended = 1;
           r.ended = 1;
           ends++;
@@ -322,9 +333,17 @@ package imf_mon_model_pkg;
         has_last = 1;
         last_phase = s.phase;
         last_pos = pos;
+        if (run > 0) close_run(1'b0);
         run = 0;
       end
       results.push_back(r);
+    endfunction
+
+    function void close_run(bit ended);
+      runs_closed++;
+      last_run = run;
+      last_run_ended = ended;
+      if (!ended) run_lengths[run] = run_lengths.exists(run) ? run_lengths[run] + 1 : 1;
     endfunction
 
     // A monitor flag pulse close to this clock, either side
