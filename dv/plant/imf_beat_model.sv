@@ -69,6 +69,9 @@ module imf_beat_model #(
   int unsigned        rng_q;
   real                last_beat_turns;
 
+  // Offset added to I, which a test sets to move the beat circle over the origin
+  real                i_offset = 0.0;
+
   // Derived firmware settings, MON_LATENCY in whole PFD cycles from the
   // centre of the delay line
   function automatic int unsigned mon_latency();
@@ -219,7 +222,7 @@ module imf_beat_model #(
         if (sample_count == 0) begin
           beat = phi_now - phase_back(DelayS / ClkPeriod);
           last_beat_turns = beat;
-          ival = AmpFraction * FullScale * $cos(2.0 * Pi * beat) + NoiseLsb * gaussian();
+          ival = AmpFraction * FullScale * $cos(2.0 * Pi * beat) + i_offset + NoiseLsb * gaussian();
           qval = AmpFraction * FullScale * $sin(2.0 * Pi * beat) + NoiseLsb * gaussian();
           pipe_due.push_back(clk_count + AdcLatency);
           pipe_i.push_back(quantize(ival));
