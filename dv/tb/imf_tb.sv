@@ -229,6 +229,7 @@ module imf_tb;
 
   // Hand the completing transfer to the model
   function automatic void apb_complete();
+    cov_before_transfer();
     model.apb_access(apb_fire_write, apb_fire_addr, apb_fire_wdata, apb_fire_strb,
                      longint'(clk_count), current_cycle, apb_pred_err, apb_pred_rdata,
                      apb_pred_rmask);
@@ -403,6 +404,7 @@ module imf_tb;
 `endif
   `include "cov_tests.svh"
   `include "mut_tests.svh"
+  `include "imf_tb_cov.svh"
 
   // Summary and verdict
   task automatic finish_test();

@@ -10,7 +10,10 @@ task automatic cov_test_dispatch(input string name, output bit found);
     "cov_pd_saturate": cov_test_pd_saturate();
     "cov_arm_commit_apply": cov_test_arm_commit_apply();
     "cov_sync_apply": cov_test_sync_apply();
-    "cov_cal_limits", "cov_cal_positive_limits", "cov_cal_retarget_update": cov_cal_dispatch(name);
+    "cov_reset_states": cov_test_reset_states();
+    "cov_cal_limits", "cov_cal_positive_limits", "cov_cal_retarget_update", "cov_beat_origin",
+        "cov_update_stops":
+    cov_cal_dispatch(name);
     default: found = 1'b0;
   endcase
 endtask
@@ -110,23 +113,6 @@ endfunction
 function automatic bit pfd_stb_seen();
   return stb_phase == 1;
 endfunction
-
-CoverSwapAtStart_C :
-cover property (@(posedge clk) cov_now[CovSwapAtStart]);
-CoverCrossNearLimit_C :
-cover property (@(posedge clk) cov_now[CovCrossNearLimit]);
-CoverSyncInFrame_C :
-cover property (@(posedge clk) cov_now[CovSyncInFrame]);
-CoverFracZeroPlain_C :
-cover property (@(posedge clk) cov_now[CovFracZeroPlain]);
-CoverCommitInFrame_C :
-cover property (@(posedge clk) cov_now[CovCommitInFrame]);
-CoverArmWithCommit_C :
-cover property (@(posedge clk) cov_now[CovArmWithCommit]);
-CoverCalDiverged_C :
-cover property (@(posedge clk) cov_now[CovCalDiverged]);
-CoverCalDiscarded_C :
-cover property (@(posedge clk) cov_now[CovCalDiscarded]);
 
 task automatic cov_expect_equal(string what, longint seen, longint expected);
   if (seen != expected) tb_error($sformatf("%s: %0d, expected %0d", what, seen, expected));
@@ -269,6 +255,74 @@ task automatic cov_test_double_sync(int unsigned first_edge);
   end
   cov_expect_equal("frames", model.frame_starts, 2);
   disarm();
+endtask
+
+// Reset in each state of the sequencer, then a checked frame
+task automatic cov_test_reset_states();
+  localparam int States = 8;
+  longint start;
+  set_watchdog(1_500_000);
+  $display("reset states: reset in each sequencer state");
+  for (int state = 0; state < States; state++) begin
+    reset_dut(8);
+    cov_short_config(16'h0003, 3, 0);
+    commit();
+    if (state > 0) arm();
+    wait_pfd(4);
+    case (state)
+      2: begin
+        sync_pin = 1'b1;
+        wait_clk(3);
+        sync_pin = 1'b0;
+      end
+      3, 4, 5: begin
+        sync_edge(0);
+        cov_wait_lead(imf_phase_e'(state - 2), 400);
+      end
+      6: begin
+        sync_edge(0);
+        while (model.lead_running || model.frame_pending) @(negedge clk);
+        @(negedge clk);
+      end
+      7: begin
+        sync_edge(0);
+        wait_pfd(SyncToChirp);
+        apb_write(RegCtrl, 32'h5);
+        while (model.lead_running) @(negedge clk);
+        @(negedge clk);
+      end
+      default: ;
+    endcase
+    $display("  reset with arm %b, frame pending %b, lead running %b, output busy %b, commit %b",
+             model.arm, model.frame_pending, model.lead_running, model.out_busy(current_cycle),
+             model.commit_pending);
+    if (state == 7 && !model.commit_pending) tb_error("no commit pending at the reset");
+    if (state == 6 && !model.out_busy(current_cycle)) tb_error("output timeline idle at the reset");
+  end
+
+  // A frame after the last reset runs on time
+  reset_dut(8);
+  cov_short_config(16'h0003, 2, 0);
+  commit();
+  arm();
+  start_cycles.delete();
+  sync_edge(1);
+  wait_pfd(SyncToChirp + 4);
+  start = cov_first_start(last_sync_pfd);
+  if (start - last_sync_pfd != SyncToChirp)
+    tb_error($sformatf("sync in cycle %0d: first chirp in cycle %0d", last_sync_pfd, start));
+  wait_frames_done(5_000);
+  check_flags("after the resets");
+endtask
+
+// Wait until the lead timeline is in a phase of a frame
+task automatic cov_wait_lead(imf_phase_e phase, int unsigned max_pfd);
+  longint unsigned limit;
+  limit = pfd_count + max_pfd;
+  while (!(model.lead_running && current_cycle >= 0 &&
+           model.lead_expect(current_cycle).phase == phase) && pfd_count < limit)
+    @(negedge clk);
+  if (pfd_count >= limit) tb_error($sformatf("lead phase %s not reached", phase.name()));
 endtask
 
 // Predistortion that drives the corrected FCW past both ends of its range
@@ -435,6 +489,8 @@ endtask
 task automatic cov_cal_dispatch(input string name);
   if (name == "cov_cal_limits") cov_test_cal_limits();
   else if (name == "cov_cal_positive_limits") cov_test_cal_positive_limits();
+  else if (name == "cov_beat_origin") cov_test_beat_origin();
+  else if (name == "cov_update_stops") cov_test_update_stops();
   else cov_test_cal_retarget_update();
 endtask
 
@@ -714,6 +770,121 @@ task automatic cov_test_cal_retarget_update();
     beat_enable = 1'b0;
     disarm();
   end
+endtask
+
+// A beat circle moved over the origin, with runs of rejected samples
+// MON_CFG.min_mag is stepped so that the runs are one sample, a few samples, MON_CFG.max_gap
+// samples and longer. A run of four at the recipe's CAL_BEAT_NOM gives the monitor a ramp
+// cycle count of 20, whose advance product has a nonzero low carry word. The engine is
+// frozen, so the modulus scoreboard stays on.
+task automatic cov_test_beat_origin();
+  localparam int unsigned MaxGap = 4;
+  localparam int unsigned MinMags[3] = '{160, 400, 800};
+  int passes;
+  int unsigned count;
+  set_watchdog(3_000_000);
+  $display("beat origin: beat circle through the origin, runs of rejections");
+  program_recipe(12, 1);
+  apb_write(RegMonLatency, 32'(u_beat.mon_latency()));
+  apb_write(RegCalScale, 32'(u_beat.cal_scale()));
+  apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(RecipeSlope)));
+  apb_write(RegCalMinSamples, 32'd64);
+  apb_write(RegMonCfg, {8'd0, 8'(MaxGap), 16'(MinMags[0])});
+  apb_write(RegCalCtrl, cov_cal_ctrl(1'b1, 8'd2));
+  u_beat.i_offset = 16384.0;
+  beat_enable = 1'b1;
+  arm();
+  sync_edge(0);
+  foreach (MinMags[m]) begin
+    apb_write(RegMonCfg, {8'd0, 8'(MaxGap), 16'(MinMags[m])});
+    cov_wait_chirps(3);
+    $display("  min_mag %0d: %0d samples taken, %0d rejected, %0d chirp ends", MinMags[m],
+             model.mon.taken, model.mon.rejected, model.mon.ends);
+  end
+  cov_wait_passes(2, 4, passes);
+  apb_write(RegCalCtrl, cov_cal_ctrl(1'b0, 8'd2));
+  beat_enable = 1'b0;
+  u_beat.i_offset = 0.0;
+  wait_frames_done(100_000);
+  foreach (model.mon.run_lengths[r]) $display("  runs of %0d accepted after: %0d", r,
+                                              model.mon.run_lengths[r]);
+  count = model.mon.run_lengths.exists(MaxGap) ? model.mon.run_lengths[MaxGap] : 0;
+  if (count == 0) tb_error("no run of max_gap rejections ended by an accepted sample");
+  if (!model.mon.run_lengths.exists(1)) tb_error("no single rejection");
+  if (model.mon.ends == 0) tb_error("no run longer than max_gap");
+  check_flags("after the beat origin runs");
+endtask
+
+// Events that meet a running table update: disable, freeze, commit, retarget and a write
+// of the calibrated profile. The engine writes the bank, which the model leaves out.
+task automatic cov_test_update_stops();
+  localparam int Stops = 5;
+  tb_profile_t prof;
+  logic [31:0] value;
+  bit met;
+  set_watchdog(4_000_000);
+  $display("update stops: events written while the engine updates the table");
+  for (int stop = 0; stop < Stops; stop++) begin
+    reset_dut(8);
+    for (int p = 0; p < 2; p++) begin
+      prof = recipe_profile();
+      prof.idle = 16'd200;
+      prof.ramp = 16'd512;
+      prof.ret = 16'd32;
+      prof.adc_start = 16'd64;
+      prof.adc_len = 16'd416;
+      prof.pd_en = (p == 0);
+      prof.pd_step = pd_step_for(prof.ramp);
+      prof.tx_mask = 16'(1 << p);
+      prof.ret_step = ret_step_for(prof);
+      write_profile(p, prof);
+    end
+    for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * (2048 + i)), 32'd0);
+    apb_write(RegPdSwap, 32'h1);
+    wait_clk(4);
+    for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * i), 32'd0);
+    write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+    write_chirp(1, 16'd0, 8'd0, 8'd0, 3'd1);
+    write_pcode(0, '0);
+    write_frame(0, 1, 4, 1);
+    commit();
+    rewrite_tables();
+    apb_write(RegMonLatency, 32'(u_beat.mon_latency()));
+    apb_write(RegCalScale, 32'(u_beat.cal_scale()));
+    apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(RecipeSlope)));
+    apb_write(RegCalMinSamples, 32'd16);
+    apb_write(RegCalCtrl, {8'd0, 8'd1, 4'd0, 4'd4, 8'd1});
+    beat_enable  = 1'b1;
+    check_mod_en = 1'b0;
+    arm();
+    sync_edge(0);
+
+    // Write the event once the update of the first pass runs
+    met = 1'b0;
+    while (!met && pfd_count < 20_000) begin
+      @(negedge clk);
+      met = (u_dut.u_cal.upd_busy === 1'b1);
+    end
+    if (!met) begin
+      tb_error($sformatf("event %0d: no update started", stop));
+      continue;
+    end
+    case (stop)
+      0: apb_write(RegCalCtrl, {8'd0, 8'd1, 4'd0, 4'd4, 8'd0});
+      1: apb_write(RegCalCtrl, {8'd0, 8'd1, 4'd0, 4'd4, 8'd3});
+      2: apb_write(RegCtrl, {29'd0, 1'b1, 1'b0, 1'b1});
+      3: apb_write(RegCalCtrl, {8'd0, 8'd1, 4'd0, 4'd4, 1'b0, 3'd1, 4'd1});
+      default: apb_write(WinProfShadow + ProfTx, 32'h0001_0003);
+    endcase
+    $display("  event %0d written at clock %0d, update running %b", stop, apb_last_clk,
+             u_dut.u_cal.upd_busy);
+    wait_frames_done(20_000);
+    beat_enable = 1'b0;
+    apb_read(RegFlags, value);
+    if (value[FlagCalDiv]) tb_error($sformatf("event %0d: diverged flag set", stop));
+    apb_write(RegCalCtrl, 32'h0);
+  end
+  check_mod_en = 1'b1;
 endtask
 
 function automatic logic [31:0] cov_cal_ctrl(bit en, bit [7:0] chirps);
