@@ -8,9 +8,12 @@ import sys
 from collections import defaultdict
 
 # Point types of the simulator's data file that the build produces
-POINT_TYPES = ("line", "branch", "user")
-KINDS = ("line", "branch", "cover")
-KIND_OF_TYPE = {"line": "line", "branch": "branch", "user": "cover"}
+POINT_TYPES = ("line", "branch", "user", "covergroup")
+KINDS = ("line", "branch", "cover", "bin")
+KIND_OF_TYPE = {"line": "line", "branch": "branch", "user": "cover",
+                "covergroup": "bin"}
+# Covergroup bins that are not counted
+UNCOUNTED_BINS = ("ignore", "illegal")
 LIST_LIMIT = 200
 
 
@@ -53,7 +56,8 @@ def line_set(spec, fallback):
 
 
 def read_exclusions(path):
-    """Read `file | line regex | kind | reason` rows."""
+    """Read `file | regex | kind | reason` rows. The regex matches the source
+    line of a point, or the name of a covergroup bin for kind bin."""
     rows, errors = [], []
     if not path:
         return rows, errors
@@ -143,6 +147,8 @@ def main():
 
     def excluded(kind, relative, text):
         for row in exclusions:
+            if kind == "bin" and row["kind"] != "bin":
+                continue
             if row["kind"] in (kind, "all") and \
                     re.fullmatch(row["file"], relative) and \
                     row["regex"].search(text):
@@ -156,6 +162,7 @@ def main():
     branches = defaultdict(int)
     rtl_covers = defaultdict(int)
     plan_covers = defaultdict(int)
+    plan_bins = defaultdict(int)
     type_counts = defaultdict(int)
     other_covers = 0
     try:
@@ -169,6 +176,17 @@ def main():
             relative = os.path.relpath(path, root)
             line = int(fields["l"])
             threshold = int(fields.get("s") or 1)
+            if kind == "covergroup":
+                if "h" not in fields:
+                    raise DataError(f"covergroup bin without a name at "
+                                    f"{fields['f']}:{fields['l']}")
+                if fields.get("bin_type") in UNCOUNTED_BINS:
+                    continue
+                if any(path.startswith(plan) for plan in plans):
+                    plan_bins[(relative, line, fields["h"], path)] += count
+                else:
+                    other_covers += 1
+                continue
             if kind == "user":
                 key = (relative, line, fields.get("o", ""), path, threshold)
                 if path.startswith(include):
@@ -238,6 +256,21 @@ def main():
                 if count < threshold:
                     missed.append(f"{relative}:{number} {name}")
             cover_figures[label] = (hit, len(listed), missed, listed)
+
+        # Covergroup bins, excluded by their name
+        bin_hit, bin_missed, bin_listed = 0, [], []
+        for key, count in sorted(plan_bins.items(), key=lambda item: item[0][2]):
+            relative, number, name, path = key
+            text_of(path, number)
+            if excluded("bin", relative, name):
+                bin_listed.append(f"{name} {count} excluded")
+                continue
+            bin_hit += count > 0
+            bin_listed.append(f"{name} {count}")
+            if not count:
+                bin_missed.append(f"{relative}:{number} {name}")
+        bin_total = len(bin_listed) - sum(item.endswith(" excluded")
+                                          for item in bin_listed)
     except (DataError, OSError) as error:
         print(f"coverage: {error}")
         print("coverage: FAILED, a source line could not be read")
@@ -254,10 +287,13 @@ def main():
                        ("test-plan cover point", "plan")):
         for item in cover_figures[key][3]:
             print(f"{label}: {item}")
+    for item in bin_listed:
+        print(f"covergroup bin: {item}")
     print_missed("line", missed_lines)
     print_missed("branch", missed_branches)
     print_missed("rtl cover point", cover_figures["rtl"][2])
     print_missed("test-plan cover point", cover_figures["plan"][2])
+    print_missed("covergroup bin", bin_missed)
     for row in exclusions:
         print(f"excluded {row['used']} point(s) by {row['where']}: "
               f"{row['reason']}")
@@ -268,14 +304,15 @@ def main():
     if not line_total or not branch_total:
         failures.append(f"no line or branch point of {args.include} in the "
                         f"data")
-    if not cover_figures["plan"][1]:
-        failures.append("no test-plan cover point in the data")
+    if not bin_total:
+        failures.append("no covergroup bin of the test plan in the data")
     rtl_hit, rtl_total, rtl_missed, _ = cover_figures["rtl"]
     plan_hit, plan_total, plan_missed, _ = cover_figures["plan"]
     print(figure(f"lines of {args.include}:", line_hit, line_total))
     print(figure(f"branches of {args.include}:", branch_hit, branch_total))
     print(figure(f"cover points of {args.include}:", rtl_hit, rtl_total))
     print(figure("test-plan cover points:", plan_hit, plan_total))
+    print(figure("covergroup bins:", bin_hit, bin_total))
     if line_total and percent(line_hit, line_total) < args.min:
         failures.append(f"lines below {args.min:g}%")
     if branch_total and percent(branch_hit, branch_total) < args.min:
@@ -286,10 +323,13 @@ def main():
     if plan_missed:
         failures.append(f"{len(plan_missed)} test-plan cover point(s) "
                         f"missed")
+    if bin_missed:
+        failures.append(f"{len(bin_missed)} covergroup bin(s) missed")
     for failure in failures:
         print(f"coverage: {failure}")
     print(f"coverage: {'FAILED' if failures else 'passed'} against "
-          f"{args.min:g}% of lines and branches and every cover point")
+          f"{args.min:g}% of lines and branches, every cover point and "
+          f"every covergroup bin")
     return 1 if failures else 0
 
 
