@@ -396,6 +396,7 @@ module imf_tb;
   `include "imf_tb_apb.svh"
   `include "imf_tb_util.svh"
   `include "imf_tb_cal.svh"
+  `include "imf_tb_cov.svh"
   `include "main_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
@@ -404,7 +405,6 @@ module imf_tb;
 `endif
   `include "cov_tests.svh"
   `include "mut_tests.svh"
-  `include "imf_tb_cov.svh"
 
   // Summary and verdict
   task automatic finish_test();

@@ -186,7 +186,7 @@ covergroup cg_error with function sample (cov_error_e cause);
 endgroup
 
 // Sticky flags set and cleared
-covergroup cg_flags with function sample (int flag, bit set);
+covergroup cg_flags with function sample (int flag, bit flag_set);
   cp_flag: coverpoint flag {
     bins mod_range = {FlagModRange};
     bins swap_collision = {FlagSwapColl};
@@ -197,7 +197,7 @@ covergroup cg_flags with function sample (int flag, bit set);
     bins monitor = {FlagMonitor};
     bins cal_pass = {FlagCalPass};
   }
-  cp_change: coverpoint set {bins cleared = {0}; bins set = {1};}
+  cp_change: coverpoint flag_set {bins cleared = {0}; bins raised = {1};}
   x_flag_change: cross cp_flag, cp_change;
 endgroup
 
@@ -213,8 +213,8 @@ covergroup cg_cal_pass with function sample (cov_pass_e result, bit converged);
 endgroup
 
 // Events that meet a running table update
-covergroup cg_update_stop with function sample (cov_stop_e stop);
-  cp_stop: coverpoint stop {
+covergroup cg_update_stop with function sample (cov_stop_e stop_kind);
+  cp_stop: coverpoint stop_kind {
     bins disable_engine = {CovStopDisable};
     bins freeze = {CovStopFreeze};
     bins commit = {CovStopCommit};
@@ -280,6 +280,9 @@ typedef struct {
 
 localparam int CovStartWindow = 2;
 localparam int CovNearOrigin = 1024;
+
+// Classified swap requests, for the tests that aim at them
+int unsigned cov_swap_hits[2][4];
 
 cov_request_t cov_requests[$];
 bit [NumFlags-1:0] cov_flags_q = '0;
@@ -419,12 +422,14 @@ function automatic void cov_swap_requests(longint cycle);
       else if (d > 0 && timing != CovAtStart) timing = CovBeforeStart;
       else if (d < 0 && timing == CovAwayFromStart) timing = CovAfterStart;
     end
+    cov_swap_hits[request.source][timing]++;
     if (timing != CovAwayFromStart) cov_swap.sample(request.source, timing);
     if (timing == CovAtStart) cov_corner.sample(CovCornerSwapAtStart);
   end
 endfunction
 
 // Chirp and frame starts of the lead cycle just stepped
+// The corner cases that need two lead cycles are sampled where the bench spots them.
 function automatic void cov_lead_cycle(longint cycle);
   imf_expect_t e;
   longint offset;
@@ -487,8 +492,6 @@ always begin
     end
     if (u_dut.u_pd.cal_i.swap_req === 1'b1 && !cov_engine_swap_q && current_cycle >= 0)
       cov_requests.push_back('{source: CovSourceEngine, cycle: current_cycle});
-    if (cov_now[CovCrossNearLimit]) cov_corner.sample(CovCornerCrossNearLimit);
-    if (cov_now[CovFracZeroPlain]) cov_corner.sample(CovCornerFracZeroPlain);
     if (mon_valid === 1'b1 && $signed(mon_i) > -CovNearOrigin && $signed(mon_i) < CovNearOrigin &&
         $signed(mon_q) > -CovNearOrigin && $signed(mon_q) < CovNearOrigin)
       cov_corner.sample(CovCornerBeatNearOrigin);
@@ -508,8 +511,8 @@ always @(negedge rst_n) begin
     else if (model.lead_running && e.phase == PhaseRamp) state = CovSeqRamp;
     else if (model.lead_running) state = CovSeqReturn;
     else if (model.frame_pending) state = CovSeqSynced;
-    else if (model.out_busy(current_cycle)) state = CovSeqDrain;
     else if (model.commit_pending) state = CovSeqCommit;
+    else if (model.out_busy(current_cycle)) state = CovSeqDrain;
     else if (model.arm) state = CovSeqArmed;
     else state = CovSeqIdle;
     cov_reset.sample(state);

@@ -12,7 +12,7 @@ task automatic cov_test_dispatch(input string name, output bit found);
     "cov_sync_apply": cov_test_sync_apply();
     "cov_reset_states": cov_test_reset_states();
     "cov_cal_limits", "cov_cal_positive_limits", "cov_cal_retarget_update", "cov_beat_origin",
-        "cov_update_stops":
+        "cov_update_stops", "cov_engine_swap":
     cov_cal_dispatch(name);
     default: found = 1'b0;
   endcase
@@ -93,10 +93,15 @@ function automatic void cov_observe();
     if (e.in_frame && p.in_frame && n_now != n_prev &&
         ((n_now >= limit_min - 2 && n_now <= limit_min + 2) ||
          (n_now >= limit_max - 2 && n_now <= limit_max + 2)))
+    begin
       cov_now[CovCrossNearLimit] = 1'b1;
+      cov_corner.sample(CovCornerCrossNearLimit);
+    end
     if (((e.corrected >>> SubW) & ((longint'(1) << FracW) - 1)) == 0 && !model.mash_ctrl[0] &&
-        longint'(e.modulus) == n_now)
+        longint'(e.modulus) == n_now) begin
       cov_now[CovFracZeroPlain] = 1'b1;
+      cov_corner.sample(CovCornerFracZeroPlain);
+    end
   end
 
   // Sync edge inside a running frame
@@ -270,6 +275,11 @@ task automatic cov_test_reset_states();
     if (state > 0) arm();
     wait_pfd(4);
     case (state)
+      0: begin
+        sync_edge(0);
+        wait_pfd(SyncToChirp + 4);
+        if (model.frame_starts != 0) tb_error("a sync while disarmed started a frame");
+      end
       2: begin
         sync_pin = 1'b1;
         wait_clk(3);
@@ -491,6 +501,7 @@ task automatic cov_cal_dispatch(input string name);
   else if (name == "cov_cal_positive_limits") cov_test_cal_positive_limits();
   else if (name == "cov_beat_origin") cov_test_beat_origin();
   else if (name == "cov_update_stops") cov_test_update_stops();
+  else if (name == "cov_engine_swap") cov_test_engine_swap();
   else cov_test_cal_retarget_update();
 endtask
 
@@ -813,6 +824,8 @@ task automatic cov_test_beat_origin();
   if (!model.mon.run_lengths.exists(1)) tb_error("no single rejection");
   if (model.mon.ends == 0) tb_error("no run longer than max_gap");
   check_flags("after the beat origin runs");
+  clear_flags();
+  check_flags("after clearing the flags");
 endtask
 
 // Events that meet a running table update: disable, freeze, commit, retarget and a write
@@ -859,6 +872,20 @@ task automatic cov_test_update_stops();
     arm();
     sync_edge(0);
 
+    // Refused accesses to the calibrated profile, and a write to a bank with a swap pending
+    if (stop == 0) begin
+      bit err;
+      apb_write_err(WinPd + ApbAddrW'(4 * 5), 32'd0, 4'hF, err);
+      if (!err) tb_error("a write to a bank owned by the engine completed");
+      apb_write_err(RegPdSwap, 32'h1, 4'hF, err);
+      if (!err) tb_error("a swap of the calibrated profile completed");
+      wait_pfd(SyncToChirp + 8);
+      apb_write(RegPdSwap, 32'h2);
+      apb_write_err(WinPd + ApbAddrW'(4 * (2048 * int'(!model.pd_sel[1]) + 256 + 5)), 32'd0,
+                    4'hF, err);
+      if (!err) tb_error("a write to a shadow bank with a swap pending completed");
+    end
+
     // Write the event once the update of the first pass runs
     met = 1'b0;
     while (!met && pfd_count < 20_000) begin
@@ -883,8 +910,99 @@ task automatic cov_test_update_stops();
     apb_read(RegFlags, value);
     if (value[FlagCalDiv]) tb_error($sformatf("event %0d: diverged flag set", stop));
     apb_write(RegCalCtrl, 32'h0);
+    clear_flags();
   end
   check_mod_en = 1'b1;
+endtask
+
+// Engine swap requests one and two cycles before, at, and one and two cycles after a lead
+// chirp start. Profile 0 is calibrated with one chirp a pass and profile 1 follows it. The
+// first run measures the lag from the ramp end of profile 0 to the request, and the idle of
+// profile 1 then places the next chirp start around the request.
+// Engine swap requests one and two cycles before, at, and one and two cycles after a lead
+// chirp start. Profile 0 is calibrated with one chirp a pass and profile 1 follows it. The
+// first run measures the lag from the ramp end of profile 0 to the request, and the return of
+// profile 0 then places the chirp start of profile 1 around the request.
+task automatic cov_test_engine_swap();
+  localparam int Targets[6] = '{0, 1, 0, -1, 2, -2};
+  tb_profile_t prof;
+  longint lag;
+  longint request;
+  longint ramp_end;
+  longint ret;
+  bit seen;
+  set_watchdog(6_000_000);
+  $display("engine swap: swap requests of the engine around a chirp start");
+  lag = -1;
+  foreach (Targets[a]) begin
+    reset_dut(8);
+    prof = recipe_profile();
+    prof.idle = 16'd200;
+    prof.ramp = 16'd512;
+    ret = (lag < 0) ? 64 : lag + longint'(Targets[a]);
+    prof.ret = 16'(ret);
+    prof.adc_start = 16'd64;
+    prof.adc_len = 16'd416;
+    prof.pd_en = 1'b1;
+    prof.pd_step = pd_step_for(prof.ramp);
+    prof.tx_mask = 16'h0001;
+    prof.ret_step = ret_step_for(prof);
+    write_profile(0, prof);
+    prof = short_profile();
+    prof.tx_mask = 16'h0002;
+    write_profile(1, prof);
+    for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * (2048 + i)), 32'd0);
+    apb_write(RegPdSwap, 32'h1);
+    wait_clk(4);
+    for (int i = 0; i < PdEntries; i++) apb_write(WinPd + ApbAddrW'(4 * i), 32'd0);
+    write_chirp(0, 16'd0, 8'd0, 8'd0, 3'd0);
+    write_chirp(1, 16'd0, 8'd0, 8'd0, 3'd1);
+    write_pcode(0, '0);
+    write_frame(0, 1, 3, 1);
+    commit();
+    apb_write(RegMonLatency, 32'(u_beat.mon_latency()));
+    apb_write(RegCalScale, 32'(u_beat.cal_scale()));
+    apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(RecipeSlope)));
+    apb_write(RegCalMinSamples, 32'd16);
+    apb_write(RegCalCtrl, {8'd0, 8'd1, 4'd0, 4'd4, 8'd1});
+    beat_enable  = 1'b1;
+    check_mod_en = 1'b0;
+    arm();
+    sync_edge(0);
+
+    // Lead cycle of the first engine request and the ramp end of profile 0 before it
+    seen = 1'b0;
+    while (!seen && pfd_count < 30_000) begin
+      @(negedge clk);
+      seen = (u_dut.u_pd.cal_i.swap_req === 1'b1);
+    end
+    if (!seen) begin
+      tb_error($sformatf("run %0d: no engine swap request", a));
+      continue;
+    end
+    request = current_cycle;
+    ramp_end = -1;
+    foreach (model.chirp_log[c])
+      if (model.chirp_log[c].profile == 0 &&
+          model.chirp_log[c].lead_start + model.chirp_log[c].idle_len +
+          model.chirp_log[c].ramp_len <= request)
+        ramp_end = model.chirp_log[c].lead_start + model.chirp_log[c].idle_len +
+            model.chirp_log[c].ramp_len;
+    $display("  run %0d: return of profile 0 %0d, request in lead cycle %0d, %0d after the ramp end",
+             a, ret, request, request - ramp_end);
+    if (lag < 0) lag = request - ramp_end;
+    wait_frames_done(40_000);
+    beat_enable = 1'b0;
+    apb_write(RegCalCtrl, 32'h0);
+  end
+  check_mod_en = 1'b1;
+  $display("  engine requests before %0d, at %0d, after %0d chirp starts",
+           cov_swap_hits[CovSourceEngine][CovBeforeStart],
+           cov_swap_hits[CovSourceEngine][CovAtStart],
+           cov_swap_hits[CovSourceEngine][CovAfterStart]);
+  for (int t = CovBeforeStart; t <= CovAfterStart; t++)
+    if (cov_swap_hits[CovSourceEngine][t] == 0)
+      tb_error($sformatf("no engine request %s a chirp start", cov_timing_e'(t)));
 endtask
 
 function automatic logic [31:0] cov_cal_ctrl(bit en, bit [7:0] chirps);
