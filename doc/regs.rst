@@ -76,10 +76,9 @@ that ``pd_rsp_i`` returns. A write to ``PD_SWAP`` whose byte 0 is not strobed,
 or whose mask is zero, completes without a request.
 
 The write enables of the plain registers and the profiles, and the start of a
-table, predistortion or swap request, are decoded from the address directly.
-Each repeats the one error check that can apply to it, because the path
-through the full decode and its error logic does not fit in the clock.
-Assertions compare every one of them with the full decode.
+table, predistortion or swap request, come from the full decode and its error
+check. The decode runs from the address held at the setup clock, so the path
+fits in the clock.
 
 Table RAMs and the fetch
 ------------------------
@@ -262,9 +261,6 @@ Assertions
      - apply only while pending, no shadow write while pending, ``arm`` only
        with a valid configuration, an arm deferred to the apply only while a
        commit is pending
-   * - write decode
-     - each direct register and profile write enable, and each direct start of
-       a table, predistortion or swap request, equal to the full decode
    * - predistortion
      - request held and stable until ``ack``, ``ack`` only with a request
    * - RAM wrapper
