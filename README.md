@@ -120,10 +120,10 @@ Each figure names the make target that measured it on this design.
 | Cover points | every cover point of `rtl/` and of the test plan | 2 of 2 in `rtl/`, 8 of 8 in the test plan | `coverage` |
 | Mutants | 30, at most 2 not killed | 28 killed, 1 proved equivalent, 1 waived with its reason | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +15.5 ps (`imf_mon` CORDIC stage) | `synth` |
-| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +15.5 ps, `imf_pd` +46.9 ps, `imf_regs` +78.8 ps, `imf_cal` +107.0 ps, `imf_ramp` +126.0 ps, `imf_seq`, `imf_mash` and `imf_evt` above +234.9 ps | `synth` |
-| Cells after synthesis | | 61,400 cells, 15,703 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset | `equiv` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +49.9 ps (`imf_mon` CORDIC stage) | `synth` |
+| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +49.9 ps, `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps | `synth` |
+| Cells after synthesis | | 62,380 cells, 16,220 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset, 86 s | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
 | Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +293.4 ps, hold +53.4 ps; fast corner: setup +936.4 ps, hold +14.6 ps | `pnr` |
