@@ -53,9 +53,16 @@ Targets and checks
        check on it. Simulation with cell delays was not run.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
-       worst paths (the CORDIC stages of ``imf_mon`` and the position add of
-       ``imf_pd``) keep only 15 to 50 ps, and the figure moved by about
+       worst paths (the CORDIC stages of ``imf_mon`` and the error stage of
+       ``imf_cal``) keep only 50 to 62 ps, and the figure moved by about
        100 ps between runs of nearly the same design.
+   * - Register count of ``imf_regs``
+     - Since the write enables come from the full decode, synthesis no longer
+       finds that the unimplemented bits of some shadow and active profile
+       words stay zero, and keeps 298 of them as registers. ``make
+       synth-unit UNIT=imf_regs`` gives 4,977 registers, and gave 4,679 with
+       the enables decoded from the address alone. The bits never change, so
+       behaviour is the same and only area is lost.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop
@@ -87,8 +94,7 @@ Targets and checks
        the final design and was not explained, so the restriction stays. The
        other limits of its stimulus are listed in ``verification.rst``.
    * - Mutants
-     - Mutant M42 survives every test and is waived with its reason in
-       ``dv/mutants/mutants.tsv``. M29 is proved equivalent.
+     - M29 is proved equivalent and is the one row that is not killed.
    * - CI time
      - ``make ci`` took 31 minutes on an otherwise idle machine of 8 cores,
        about the half hour it aims at. On a machine of 2 cores it takes

@@ -118,7 +118,7 @@ Each figure names the make target that measured it on this design.
 | Line coverage of `rtl/` | 90% | 98.8% (1,272 of 1,287) | `coverage` |
 | Branch coverage of `rtl/` | 90% | 99.8% (625 of 626) | `coverage` |
 | Cover points | every cover point of `rtl/` and of the test plan | 2 of 2 in `rtl/`, 8 of 8 in the test plan | `coverage` |
-| Mutants | 30, at most 2 not killed | 28 killed, 1 proved equivalent, 1 waived with its reason | `mutants` |
+| Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
 | Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +49.9 ps (`imf_mon` CORDIC stage) | `synth` |
 | Worst slack of each unit, slow corner, before buffering | | `imf_mon` +49.9 ps, `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps | `synth` |
