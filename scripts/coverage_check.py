@@ -311,7 +311,8 @@ def main():
     print(figure(f"lines of {args.include}:", line_hit, line_total))
     print(figure(f"branches of {args.include}:", branch_hit, branch_total))
     print(figure(f"cover points of {args.include}:", rtl_hit, rtl_total))
-    print(figure("test-plan cover points:", plan_hit, plan_total))
+    if plan_total:
+        print(figure("test-plan cover points:", plan_hit, plan_total))
     print(figure("covergroup bins:", bin_hit, bin_total))
     if line_total and percent(line_hit, line_total) < args.min:
         failures.append(f"lines below {args.min:g}%")

@@ -776,6 +776,11 @@ task automatic cal_test_diverge();
     if (diffs != 0) tb_error("rolled-back table is not the table active before the last update");
   end
   beat_enable = 1'b0;
+
+  // Clear the diverged flag, which a stopped engine does not raise again
+  clear_flags();
+  apb_read(RegFlags, flags);
+  if (flags[FlagCalDiv]) tb_error("diverged flag still set after the clear");
 endtask
 
 // Freeze measures and reports, writes nothing and clears previous-valid
