@@ -109,12 +109,17 @@ def main():
     parser.add_argument("--exclude", default="")
     parser.add_argument("--include", default="rtl/",
                         help="folder whose lines and branches count")
+    parser.add_argument("--files", default="",
+                        help="regex of the paths below the root, inside "
+                             "--include, whose lines, branches and cover "
+                             "points count (all when empty)")
     parser.add_argument("--plan", action="append", default=[],
                         help="folder of test-plan cover points, repeatable "
                              "(dv/tests/ and dv/tb/ when none is given)")
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
     plan_dirs = args.plan or ["dv/tests/", "dv/tb/"]
+    scope = args.files or args.include
 
     if not os.path.isfile(args.dat):
         print(f"coverage: FAILED, no data file {args.dat}")
@@ -131,6 +136,15 @@ def main():
 
     root = os.path.realpath(args.root)
     include = os.path.join(root, args.include)
+    try:
+        files = re.compile(args.files) if args.files else None
+    except re.error as error:
+        print(f"coverage: FAILED, bad --files regex: {error}")
+        return 1
+
+    def counted(path, relative):
+        return path.startswith(include) and \
+            (files is None or files.fullmatch(relative) is not None)
     plans = [os.path.join(root, folder) for folder in plan_dirs]
     sources = {}
 
@@ -165,6 +179,7 @@ def main():
     plan_bins = defaultdict(int)
     type_counts = defaultdict(int)
     other_covers = 0
+    seen_files = set()
     try:
         for fields, count in read_points(args.dat):
             kind = fields["t"]
@@ -174,6 +189,7 @@ def main():
                                 f"{fields['f']}:{fields['l']}")
             path = os.path.realpath(os.path.join(root, fields["f"]))
             relative = os.path.relpath(path, root)
+            seen_files.add(relative)
             line = int(fields["l"])
             threshold = int(fields.get("s") or 1)
             if kind == "covergroup":
@@ -189,14 +205,14 @@ def main():
                 continue
             if kind == "user":
                 key = (relative, line, fields.get("o", ""), path, threshold)
-                if path.startswith(include):
+                if counted(path, relative):
                     rtl_covers[key] += count
                 elif any(path.startswith(plan) for plan in plans):
                     plan_covers[key] += count
                 else:
                     other_covers += 1
                 continue
-            if not path.startswith(include):
+            if not counted(path, relative):
                 continue
             if kind == "line":
                 for number in line_set(fields.get("S"), line):
@@ -213,7 +229,7 @@ def main():
         f"{kind} {type_counts[kind]}" for kind in sorted(type_counts)))
     if other_covers:
         print(f"coverage: {other_covers} cover point(s) outside "
-              f"{args.include} and the test plan are not counted")
+              f"{scope} and the test plan are not counted")
 
     # Drop excluded points and count the rest
     try:
@@ -294,7 +310,12 @@ def main():
     print_missed("rtl cover point", cover_figures["rtl"][2])
     print_missed("test-plan cover point", cover_figures["plan"][2])
     print_missed("covergroup bin", bin_missed)
+    # Rows of the other block's files are listed apart, since its data is
+    # merged and checked on its own
     for row in exclusions:
+        if not any(re.fullmatch(row["file"], name) for name in seen_files):
+            print(f"exclusion {row['where']} is for files outside this data")
+            continue
         print(f"excluded {row['used']} point(s) by {row['where']}: "
               f"{row['reason']}")
         if not row["used"]:
@@ -302,15 +323,14 @@ def main():
 
     failures = []
     if not line_total or not branch_total:
-        failures.append(f"no line or branch point of {args.include} in the "
-                        f"data")
+        failures.append(f"no line or branch point of {scope} in the data")
     if not bin_total:
         failures.append("no covergroup bin of the test plan in the data")
     rtl_hit, rtl_total, rtl_missed, _ = cover_figures["rtl"]
     plan_hit, plan_total, plan_missed, _ = cover_figures["plan"]
-    print(figure(f"lines of {args.include}:", line_hit, line_total))
-    print(figure(f"branches of {args.include}:", branch_hit, branch_total))
-    print(figure(f"cover points of {args.include}:", rtl_hit, rtl_total))
+    print(figure(f"lines of {scope}:", line_hit, line_total))
+    print(figure(f"branches of {scope}:", branch_hit, branch_total))
+    print(figure(f"cover points of {scope}:", rtl_hit, rtl_total))
     if plan_total:
         print(figure("test-plan cover points:", plan_hit, plan_total))
     print(figure("covergroup bins:", bin_hit, bin_total))
@@ -319,8 +339,8 @@ def main():
     if branch_total and percent(branch_hit, branch_total) < args.min:
         failures.append(f"branches below {args.min:g}%")
     if rtl_missed:
-        failures.append(f"{len(rtl_missed)} cover point(s) of "
-                        f"{args.include} missed")
+        failures.append(f"{len(rtl_missed)} cover point(s) of {scope} "
+                        f"missed")
     if plan_missed:
         failures.append(f"{len(plan_missed)} test-plan cover point(s) "
                         f"missed")
