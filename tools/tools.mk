@@ -144,7 +144,19 @@ COV_RUN := $(COV_BIN) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
   +verilator+coverage+file+{dir}/coverage.dat {init} {plusargs}
 COV_RANDOM_INIT := +verilator+rand+reset+2
 
+# Run both blocks, and fail after both when either failed
+COV_BLOCKS := chirp ifm
+
+.PHONY: $(addprefix coverage-,$(COV_BLOCKS))
+
 coverage:
+	@status=0; for block in $(COV_BLOCKS); do \
+	  echo "coverage: block $$block"; \
+	  $(MAKE) --no-print-directory coverage-$$block || \
+	    { echo "coverage: block $$block FAILED"; status=1; }; \
+	done; exit $$status
+
+coverage-chirp:
 	$(RUNNER) --compile '$(COV_BUILD)' --run '$(COV_RUN)' \
 	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) $(TEST_LISTS)
@@ -155,6 +167,38 @@ coverage:
 	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
 	  --info $(COV_DIR)/merged.info --dat $(COV_DIR)/merged.dat \
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN)
+
+# Interference block, from its own bench and test lists. The runner takes
+# its lists as top-level ones, so that the build runs once before them.
+COV_IFM_DIR := $(COV_DIR)/ifm
+COV_IFM_TOP := imf_ifm_tb
+COV_IFM_TB_LIST_REF := $(ROOT_REF)/dv/ifm/ifm.f
+COV_IFM_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/ifm/*.list))
+COV_IFM_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line \
+  --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style -j $(COV_JOBS) --build-jobs $(COV_JOBS) --output-split 20000 \
+  --output-split-cfuncs 2000 -MAKEFLAGS -f \
+  -MAKEFLAGS $(IMF_ROOT)/tools/coverage_objs.mk \
+  -Mdir $(COV_IFM_DIR)/obj --top-module $(COV_IFM_TOP) -f $(COV_IFM_TB_LIST_REF)
+COV_IFM_RUN := $(COV_IFM_DIR)/obj/V$(COV_IFM_TOP) +TEST={name} +SEED={seed} \
+  +verilator+seed+{seed1} +verilator+coverage+file+{dir}/coverage.dat {init} \
+  {plusargs}
+
+coverage-ifm:
+	@test -n "$(COV_IFM_LISTS)" || { echo "coverage: no test list in dv/ifm/"; exit 1; }
+	@mkdir -p $(COV_IFM_DIR)
+	$(RUNNER) --compile '$(COV_IFM_BUILD)' --run '$(COV_IFM_RUN)' \
+	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(COV_IFM_TB_LIST_REF)' \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_IFM_DIR) \
+	  $(COV_IFM_LISTS)
+	$(VERILATOR_COVERAGE) --write $(COV_IFM_DIR)/merged.dat \
+	  $(COV_IFM_DIR)/runs/*/coverage.dat
+	$(VERILATOR_COVERAGE) --write-info $(COV_IFM_DIR)/merged.info \
+	  $(COV_IFM_DIR)/merged.dat
+	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
+	  --info $(COV_IFM_DIR)/merged.info --dat $(COV_IFM_DIR)/merged.dat \
+	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) \
+	  --files 'rtl/imf_ifm_.*\.sv' --plan dv/ifm/
 
 # Formal
 FORMAL_DIR := $(BUILD)/formal
