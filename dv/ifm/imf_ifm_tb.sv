@@ -137,6 +137,8 @@ module imf_ifm_tb;
   `include "imf_ifm_tb_io.svh"
   `include "ifm_tests.svh"
   `include "ifm_scene_tests.svh"
+  `include "imf_ifm_tb_cov.svh"
+  `include "ifm_cov_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
