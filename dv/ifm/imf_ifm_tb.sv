@@ -204,6 +204,7 @@ module imf_ifm_tb;
     #0.5 reset_dut(4);
     ifm_test(test_name, found);
     if (!found) scene_test(test_name, found);
+    if (!found) cov_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
