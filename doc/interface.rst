@@ -1115,7 +1115,14 @@ A set with ``rx_valid_i`` high at edge t is judged in this order:
 A window *waits* from its close until its last drain tick (see below). The
 count of waiting windows for the refusal in rule 2 includes a window closed by
 framing at edge t and excludes a window whose last drain tick is at edge t.
-``STATUS.queue`` reads that count.
+``STATUS.queue`` reads that count. ``STATUS`` shows the state left by the
+edge before the read's value is taken, so a set 0 taken at edge t reads as an
+open window in every read whose setup edge is t or later.
+
+A window of 64 sets or more waits alone, because its drain ends before the
+next window's set 64 can be taken, so windows of that length at one set every
+8 clocks are never refused. Short windows that follow a long window closely
+wait behind its drain and can reach the refusal of rule 2.
 
 Sets that are not taken leave every other state alone. ``rx_first_i`` and
 ``rx_last_i`` are ignored while ``rx_valid_i`` is low.
@@ -1171,8 +1178,10 @@ It lives across windows. It is zero after reset, and a ``ref_clear`` command
 sets the R of every stream to zero at set 0 of the window that carries it, so
 set 1 of that window is judged against R = 0.
 
-With ``detect_en`` clear no raw flag is raised, R does not change and the
-clip flag is not set by that window.
+With ``detect_en`` clear no raw flag is raised, the clip flag is not set by
+that window and no set updates R. A ``ref_clear`` that the window carries
+still sets R to zero at its set 0, so a request is never used up without
+effect.
 
 Mask and weight
 ~~~~~~~~~~~~~~~
