@@ -983,3 +983,392 @@ first run: ``mut_pd_short_ramp`` (predistortion of a ramp clamped to the
 minimum length, at three advances) and ``mut_cal_smooth_wide`` (an update
 whose neighbour sums leave the 18-bit range, every node checked against the
 smoothing rule).
+
+Interference block
+------------------
+
+The interference block has a testbench of its own in ``dv/ifm/``. It drives
+``imf_ifm_top`` through its ports only and checks every output set, to the
+clock, and every register read against a transaction-level model written from
+the part "Interference block" of the interface specification. The model and
+the tests were written without reading the block's RTL, so where the two
+disagree you decide from the specification which one is fixed.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/ifm/imf_ifm_model_pkg.sv`` holds the class ``imf_ifm_model``. It imports
+only ``imf_ifm_pkg`` and knows nothing of the bench, so another bench can
+step it too. You call ``step()`` once for every rising edge outside reset with
+the sampled APB pins and input pins, and ``reset()`` for every edge in reset.
+The model then holds:
+
+* the queue ``expected`` of output sets, each with its edge (the take or drain
+  tick plus 24), data, mask, first and last marks and summary bits,
+* the response of each bus access in ``bus_done``: PSLVERR, the read data of
+  the registers after the setup edge, and a mask of the bits that must match,
+* the expected ``irq_o`` of the next edge.
+
+Inputs are judged by the take rules in their order: spacing, framing by
+``rx_first_i``, refusal when four windows wait, and dropping of a refused
+window. A window samples every setting and a pending ``ref_clear`` at its set
+0 take, after a write that completes at that edge. Detection runs per taken
+set with the window's settings: the 17-bit difference, the clip test, the
+comparison against ``k`` times R truncated to 8 fraction bits, and the update
+of the 40-bit reference level with an arithmetic shift. The vote and the
+stream flags are kept for every set of the window.
+
+An output set is computed when it is sent: by the take of the set 64 places
+later, or by a drain tick. The model hangs each closed window on the drain
+chain at the later of its close plus 8 (the framing edge for a framing close)
+and the previous window's last tick plus 8. It widens the flags over the
+guards, finds the nearest masked set within the taper length, takes the weight
+from the raised-cosine table (computed with ``$cos`` in double precision and
+rounded half up) and forms y. The counts, the summary and the snapshot follow
+the last set, and the snapshot registers, counters and the two window flags
+change one edge before its output, so they read new in the clock of
+``out_last_o``. A ``cnt_clear`` at that edge leaves the counters at zero.
+
+Some values are not fixed to the clock by the specification, and the model
+marks them as don't-care:
+
+* the clip flag from the take plus 2 to the take plus 17, because it must only
+  read 1 within 18 edges, and a clear in that span leaves it unknown,
+* ``irq_o`` while an enabled flag is unknown,
+* ``REF_LEVEL`` for 32 edges after a take with detection on or a
+  ``ref_clear``. The scoreboard prints how many reads it left unchecked for
+  this reason.
+
+A ``ref_clear`` sets R to zero at set 0 of the window that carries it also
+when that window has ``detect_en`` clear, although the specification also
+says that such a window does not change R. The model and the detection lanes
+read the command as taking precedence, so a request is never used up without
+effect.
+
+Testbench
+~~~~~~~~~
+
+The bench top is ``dv/ifm/imf_ifm_tb.sv`` with ``imf_ifm_tb_bus.svh`` (APB
+driver and access timing check) and ``imf_ifm_tb_io.svh`` (reset, input
+driver, monitor and scoreboard). The file list is ``dv/ifm/ifm.f``. All bench
+inputs change at falling edges, and edges are counted from time zero.
+
+At every rising edge out of reset the monitor:
+
+* fails on a missing output (the model expected one at an earlier edge), on an
+  extra one, and on any difference in data, mask, marks or summary bits,
+* checks that the ``out_*`` ports are zero while ``out_valid_o`` is low,
+* checks that ``pready_o`` is low one edge after each setup and high at the
+  next, and that ``prdata_o`` is zero outside a completing read,
+* compares ``irq_o`` with the model,
+* then hands the sampled pins to the model.
+
+The model also counts the events that directed tests aim at: takes that meet
+a drain tick, framing closes of windows longer than 64 sets, writes that
+complete at a set 0 take, ``cnt_clear`` at a snapshot copy, and flag clears
+that meet a set at their edge. The bench prints these counts at the end of
+each run, and ``i2_framing``, ``settings_timing``, ``cnt_clear`` and
+``flags`` fail when their event did not happen.
+
+In reset every output must be low. The APB driver compares PSLVERR and the
+read data of each transfer with the model. Between sets the driver puts random
+marks and data on the input port, which the block must ignore.
+
+Tests are selected with ``+TEST=<name>``. A run ends with ``TEST <name>
+PASSED`` or ``TEST <name> FAILED (<n> errors)``, and a failed run ends with an
+error so that the simulator exits nonzero. The cycle watchdog fails a test
+after 3,000,000 clocks unless the test sets another bound (``+MAX_CLK=<n>``
+overrides it). ``+IFM_TRACE`` prints the model's windows, outputs and every
+bus transfer.
+
+For the scene tests and for benches that reuse this one, the bench provides
+``apb_write``, ``apb_read``, ``send_set``, ``idle``, ``send_window``,
+``wait_drained``, the output log ``out_log`` and ``check``, and it includes
+``dv/ifm/ifm_scene_tests.svh``, whose ``scene_test`` is tried after the tests
+of ``ifm_tests.svh``.
+
+``make test`` runs the bench through ``--bench ifm=dv/ifm`` of the test
+runner. Its tests are labelled ``ifm/<test>``, and a ``random_init`` test
+starts the module named on the first line of ``ifm.f`` from random state.
+
+Tests
+~~~~~
+
+The list is ``dv/ifm/ifm.list``. Tests marked random_init there start from
+random state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``model_timing``, ``model_refusal``
+     - the model alone, against output clocks worked out by hand: windows of
+       1, 3 and 70 sets, a framing close, a dropped set, and the refusal of
+       60 one-set windows behind a 100-set window
+   * - ``model_detect``, ``model_mask``
+     - the model alone: the reference level and raw flags of one stream over
+       five sets, the vote at J of 4 and 5, guard widening, taper weights,
+       y and the summary, all against hand-worked values
+   * - ``model_regs``, ``model_flags``, ``model_snapshot``
+     - the model alone: reset values, refused writes, strobes, the edge from
+       which a flag reads 1, a clear that meets a set, ``ref_clear``
+       pending, ``STATUS`` around a framing close, the clip flag window, the
+       snapshot edge and ``cnt_clear`` at that edge
+   * - ``smoke``
+     - one window of 100 sets with a burst on every stream, then every
+       register
+   * - ``registers``
+     - reset values, every byte strobe of every writable register, unmapped
+       reads and writes, writes to each read-only register, the range checks
+       on ``THRESH`` and ``MASK``, each refused with nothing changed
+   * - ``set_detect``, ``set_mask``, ``set_taper``, ``set_modes``
+     - every setting at its extremes, one window each: ``floor`` 0 and
+       65,535, ``k`` 0 and 255, ``shift`` 1 and 15, ``clip`` 0, 1, 32,767,
+       32,768 and 65,535, J 1 and 16, both guards 0 and 31, every taper
+       code, ``MAX_MASKED`` 0 and 8,191, and all 16 combinations of the mode
+       bits
+   * - ``bursts``
+     - bursts at a window's first and last sets, and bursts of 100 and 70
+       sets in a 300-set window
+   * - ``short_windows``
+     - windows of 1 to 65 sets at spacings of 8 to 10 clocks with gaps
+   * - ``i1_refusal``
+     - a 100-set window at one set per 8 clocks, then 70 one-set windows
+       every 8 clocks: 60 are refused, and every output edge is also compared
+       with edges worked out by hand
+   * - ``i2_framing``
+     - a 90-set window closed by the next ``rx_first_i`` 8 clocks after its
+       last set, a window closed by ``rx_last_i`` followed 8 clocks later by
+       the next, and a short window closed by framing
+   * - ``i3_sustained_8``, ``i3_sustained_12``
+     - 60 windows of 1 to 150 sets back to back at one set per 8 and per 12
+       clocks, with reads, and no refusal
+   * - ``i4_bootstrap``
+     - the reference level from reset at shifts 1, 12 and 15 over four
+       windows of rising noise, read from ``REF_LEVEL`` after each
+   * - ``thresholds``
+     - differences built from the model's R of each stream so that they fall
+       on ``floor``, on k times R8 and one above, and samples on the clip
+       level and one below, at three settings; the test fails unless some
+       differences land exactly on k times R8
+   * - ``settings_timing``
+     - each of ``MASK``, ``THRESH``, ``CLIP``, ``MAX_MASKED`` and ``CTRL``
+       written with a completion from 2 edges before to 2 edges after a set 0
+       take
+   * - ``ref_clear``
+     - ``ref_clear`` completing from 2 edges before to 2 edges after a set 0
+       take, with ``CTRL`` read right after, and two requests before one
+       window
+   * - ``long_window``
+     - windows of 8,300 and 8,200 sets with one stream masked on every set,
+       so its count saturates at 8,191, with ``MAX_MASKED`` at 8,191
+       (repairable) and 8,190 (unrepairable)
+   * - ``huge_window``
+     - a window of 65,600 sets, whose length saturates at 65,535
+   * - ``input_errors``
+     - sets 1 to 7 clocks after a take with and without marks, sets outside a
+       window, ``rx_first_i`` inside a window, also with ``rx_last_i``, a
+       framing close that makes the fourth waiting window and the refusal
+       that follows, and a refused window with a ``rx_first_i`` while it is
+       dropped
+   * - ``snapshot_edge``
+     - ``WIN_STATUS``, ``CNT_WINDOWS``, ``FLAGS`` and ``WIN_COUNT`` read with
+       the setup two edges before the clock of ``out_last_o`` (old figures)
+       and one edge before it (new figures)
+   * - ``cnt_clear``
+     - ``cnt_clear`` completing from 2 edges before to 2 edges after the
+       snapshot edge
+   * - ``flags``
+     - clears of the window flags around the snapshot edge, the framing
+       flag and each interrupt enable
+   * - ``random``
+     - 40 windows of random length, spacing, marks, noise and bursts, with
+       random settings, writes, clears and reads, on four seeds
+   * - ``random_dense``
+     - 300 windows of mostly 1 to 6 sets at the full rate, so the queue fills
+       and windows are refused, with framing, spacing errors and setting
+       changes; fails unless some window is refused
+   * - ``status_walk``
+     - ``STATUS`` and ``FLAGS`` read every 3 clocks, at each of 8 starting
+       phases, around a long window and one-set windows, with clip events
+       and clears
+   * - ``reset``
+     - reset in mid-window and in mid-drain, and a set and an access in the
+       first clock after reset
+   * - ``throughput``
+     - 1,000 windows at one set per 8 clocks, in runs of one length from 1 to
+       90 sets; prints the sets taken and output, and fails on any loss
+   * - ``latency``
+     - prints the measured take-to-output delay (32 clocks for a one-set
+       window, 536 for sets that leave by the take 64 sets later)
+
+Radar scene and interference figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of the interference block are measured on a radar scene that
+``dv/ifm/imf_ifm_scene_pkg.sv`` computes in double precision and then rounds
+to 16 bits, clipped at the rails. A window of the scene is one chirp's ADC
+window of 256 sets at 40 Msps (one set every 12 clocks). The 16 streams are
+the elements of a uniform linear array at half-wavelength spacing, so every
+plane wave advances its phase by pi x sin(angle) from one stream to the next.
+
+The clean part holds three targets and receiver noise. The interference part
+holds one burst of another FMCW radar whose slope differs from ours. Its beat
+against our chirp sweeps linearly through the IF band while the two chirps are
+within the IF bandwidth of each other, so it is a chirp of tens of sets with
+its own angle of arrival. The two parts are kept apart, so you can send every
+window with and without the burst. Each window is drawn from the thread
+generator seeded with the test seed and the window index, so a window can be
+drawn again at any time and gives the same sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Targets
+     - three, at 0, -3 and -6 dB, together 2,000 LSB rms (-24 dBFS).
+       Frequencies drawn once per seed from 0.04 to 0.36 of the set rate,
+       at least 0.04 apart. Angles drawn from -60 to 60 degrees. A new
+       phase in every window
+   * - Receiver noise
+     - Gaussian, 400 LSB rms, 14 dB below the beat
+   * - IF band
+     - edge at 0.45 of the set rate, flat to 0.36, raised-cosine roll-off
+       between them
+   * - Burst
+     - 24 to 48 sets from band edge to band edge, up or down sweep, centre
+       drawn in the middle half of the window. Peak 20,000 LSB, 20 dB above
+       the beat rms. Own angle and start phase
+
+The noise level is part of the scene's definition. With a quieter receiver the
+targets' own leakage through the zeroed gap sets the range-spectrum floor, so
+that even a mask of exactly the burst's sets stays more than 3 dB above the
+clean window. The tests print that ideal figure as a bound.
+
+How each figure is measured
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``scene_repair`` and ``scene_removal`` send the same windows in three passes,
+each starting with ``CTRL`` = 0x10B (detection, repair and joint vote, with a
+reference clear): clean, interfered, and interfered with ``repair_en`` clear.
+The first 24 windows of each pass train the reference levels and are not
+measured, and the next 16 are. The range-spectrum floor of a window is the
+median, over the 129 non-negative range bins and the 16 streams, of the
+magnitude in dB of a Hann-windowed DFT of the output. Every measured window
+must have its floor within 3 dB of the clean window after repair and at least
+15 dB above it without repair, and the clean windows must carry no mask.
+
+The burst's energy is the energy of the interfered input minus the clean
+input over the sets in which the burst is nonzero. What repair leaves of it is
+the energy of the output minus the clean input passed through the weights
+that the block applied, which the test computes from ``out_mask_o`` and the
+taper of the specification. Every burst must lose at least 20 dB. The test
+also prints the energy of the output minus the output of the clean pass. That
+difference contains the beat zeroed inside the gap, which is only about 17 dB
+below a flat burst, so it cannot reach 20 dB for any repair and is not
+judged.
+
+``scene_false_alarms`` sends 1,000 clean windows of 256 sets after one
+``CTRL`` write of 0x10B and counts every set bit of ``out_mask_o``, from the
+first window on. ``throughput`` in ``dv/ifm/ifm.list`` measures the
+throughput figure. Every test compares each output with the model as well.
+
+Results
+^^^^^^^
+
+``make test`` runs every test below, at the recommended settings (``THRESH``
+= 0x0A102000, the other registers at their reset values, ``CTRL`` = 0x10B).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Repair
+     - within 3 dB, unrepaired at least 15 dB above
+     - worst 1.88 dB (seed 1) and 1.81 dB (seed 2), unrepaired at least
+       19.4 dB and 19.1 dB above
+     - ``scene_repair``
+   * - Burst removal
+     - at least 20 dB
+     - worst burst 32.4 dB and 41.7 dB, all bursts 42.0 dB and 48.9 dB
+     - ``scene_removal``
+   * - False alarms
+     - no masked sample in 1,000 windows
+     - none
+     - ``scene_false_alarms``
+
+A mask of exactly the burst's sets would leave the floor 1.59 dB and 1.77 dB
+above the clean window. On seeds 3 to 6 the repair figure is at most 2.14 dB,
+every burst loses at least 32.6 dB, and no clean window carries a mask. The
+block and the model agreed on every output of every run.
+
+Other settings
+^^^^^^^^^^^^^^
+
+The tests take ``+SCENE_THRESH``, ``+SCENE_MASK``, ``+SCENE_CLIP`` and
+``+SCENE_MAX_MASKED`` (hexadecimal) to study other settings. A run with any of
+them fails on purpose, because its figures are not those of the recommended
+settings. The earlier reset value of ``THRESH`` (0x06200040, floor 64,
+k = 8.0, shift 6) missed all three figures on this scene.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``THRESH`` and ``MASK``
+     - Repair, worst
+     - Removal, worst
+     - False alarms
+   * - 0x06200040, seeds 1 to 6
+     - 25.2 to 25.8 dB
+     - 1.7 to 2.7 dB
+     - 35,040 to 55,408, first 9 to 14 windows
+   * - 0x06102000 (floor 8,192, k = 4.0, shift 6)
+     - 5.0 dB
+     - 24.8 dB
+     - 0
+   * - 0x06102000, ``MASK`` = 0x04060604 (guards of 6)
+     - 1.6 dB
+     - 44.7 dB
+     - 0
+   * - 0x06101000, ``MASK`` = 0x04080804 (floor 4,096, guards of 8)
+     - 1.6 dB
+     - whole bursts masked
+     - 1,472, first window
+   * - 0x06200040 with the targets drawn from 0.04 to 0.12 of the set rate
+     - 1.7 dB
+     - 22.0 dB
+     - 19,472, first 5 windows
+
+Rows without seeds were run on seed 1. With k = 8.0 the detector flags only
+the fast part of each sweep when the targets sit high in the IF band, because
+the beat's own differences are then large, and the unflagged middle of the
+burst pulls the reference level up. With a floor of 64 the reference levels
+start from zero after the clear and train only on differences below the
+floor, which takes about 3,300 sets on this scene. The floor that meets the
+false-alarm target depends on the signal level at the ADC (the scene's beat
+is 2,000 LSB rms), so you may need another floor for another receiver gain.
+
+Joint testbench
+^^^^^^^^^^^^^^^
+
+``dv/ifm_joint/imf_ifm_joint_tb.sv`` runs ``imf_top`` and ``imf_ifm_top`` on
+one clock. It programs profile 0 of the chirp controller over its own APB port
+(idle 64, ramp 1,100, return 16 PFD cycles, ADC window 1,024 cycles from
+cycle 40) for a frame of four chirps, commits it and starts it with a trigger
+write. The ADC sampler follows ``adc_valid_o``: it samples a scene set every
+12 clocks while the window is open and hands each set on one slot later,
+when the next slot shows whether the window has closed, so that the last set
+carries ``rx_last_i``. Every output of the interference block is compared
+with the model, every chirp's window must come out with 256 sets and its first
+and last marks, and the frame must show four chirp starts. Seeds 1, 2 and 3
+(seed 3 from a random start state of ``imf_ifm_top``) pass, with 169, 160 and
+161 masked sets of 1,024.
