@@ -238,3 +238,111 @@ Found during closure
      - The decode runs from the address held at the setup clock
      - ``apb_random``, ``make formal`` (``imf_regs_apb``), ``make synth``
 
+
+Interference block
+------------------
+
+The plan of the interference block was reviewed before design work in the
+same way, and the plan was changed as the first table says. Writing the
+specification and integrating the units found the faults of the second table.
+Tests of the block are in ``dv/ifm/*.list``, ``dv/ifm_joint/`` and the
+``dv/unit/ifm_*`` benches, named here as ``make test`` prints them.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A window of 100 sets at one set per 8 clocks drains while the next
+       window of 10 sets closes, so two drains tick on the same clocks: two
+       reads on the single-port RAM, two sets in full lanes, or the second
+       window ahead of the first. One-set windows after a long window leave
+       more closed windows waiting than the plan kept settings for
+     - high
+     - One chain of drain ticks for every window, one tick every 8 clocks,
+       served in order. A window queue of 4 entries holds the output
+       settings and lengths, and a window that opens while 4 wait is refused
+       with the overrun flag
+     - ``ifm/i1_refusal``, ``unit/ifm_ctrl/ifm_ctrl_queue``,
+       ``ifm/random_dense``
+   * - A long window closed by ``rx_first_i`` 40 clocks after its last set,
+       with all 64 words holding its tail, cannot drain in time for the new
+       window's set 0
+     - medium
+     - The first tick of a window closed by framing is on the
+       ``rx_first_i`` clock itself, so its read frees the word that set 0
+       needs
+     - ``ifm/i2_framing``, ``unit/ifm_ctrl/ifm_ctrl_framing``
+   * - With 64 sets in 64 words, the write of set n + 64 at the first free
+       clock overwrites set n before the read for its output
+     - medium
+     - The oldest word is read on the take or tick clock and the new set is
+       written one clock later, two behind a read. The repair unit holds the
+       word it read
+     - ``ifm/i3_sustained_8``, ``ifm/i3_sustained_12``, the controller's
+       ``WriteAfterRead`` and ``ReadOldestSet`` assertions
+   * - With 8 fraction bits and a floored shift the reference level cannot
+       rise at a shift of 15 and settles about 21% low at 12, giving false
+       flags
+     - medium
+     - The level keeps 23 fraction bits and the threshold product uses it
+       truncated to 8
+     - ``ifm/i4_bootstrap``, ``unit/ifm_detect/detect_bootstrap``,
+       ``ifm/scene_false_alarms``
+   * - The reference update (subtract, variable shift, add and write) does
+       not fit one clock at 2.08 ns
+     - low-medium
+     - Two stages, read at the beat and written within 4 clocks, before the
+       stream's next beat 8 clocks later
+     - ``make synth TOP=imf_ifm_top``, ``unit/ifm_detect/detect_random``
+
+Found while specifying and integrating
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The magnitude of a difference of two 16-bit samples needs 17 bits,
+       so a level with 16 integer bits overflows on a full-scale burst, and
+       an update written with the magnitude shifted by 8 does not match 23
+       fraction bits
+     - high
+     - The level has 17 integer and 23 fraction bits (40), and the update is
+       R + floor((a x 2^23 - R) / 2^shift)
+     - ``ifm/thresholds``, ``unit/ifm_detect/detect_cases``
+   * - A distance encoder reading the flag history lane by lane, over the 8
+       clocks of a set, meets the rewrite of the output set's own slot by
+       set n + 64
+     - medium
+     - The mask reads the history once per output, for all 16 streams, before
+       the slot can be rewritten
+     - ``ifm/i3_sustained_8``, ``unit/ifm_mask/mask_random``
+   * - The first recommended thresholds (floor 64, k = 8.0, shift 6) missed
+       all three scene figures: repair 25.5 dB above the clean floor, 1.7 dB
+       of burst energy removed and 51,568 masked samples while the levels
+       trained from zero
+     - medium
+     - The reset values, which are the recommended settings, are a floor of
+       8,192, k = 4.0 and shift 10
+     - ``ifm/scene_repair``, ``ifm/scene_removal``, ``ifm/scene_false_alarms``
+   * - ``CTRL.ref_clear`` read 1 for one edge after the set 0 take that
+       carried the request
+     - low
+     - The read masks the pending bit with the controller's pulse
+     - ``ifm/ref_clear``
+   * - The specification left open whether a ``ref_clear`` carried by a
+       window with detection off clears the levels
+     - low
+     - It does, so a request is never used up without effect
+     - ``ifm/set_modes``, ``unit/ifm_detect/detect_cases``
