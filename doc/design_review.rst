@@ -345,4 +345,4 @@ Found while specifying and integrating
        window with detection off clears the levels
      - low
      - It does, so a request is never used up without effect
-     - ``ifm/set_modes``, ``unit/ifm_detect/detect_cases``
+     - ``unit/ifm_detect/detect_cases``
