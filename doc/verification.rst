@@ -810,9 +810,10 @@ Coverage
 ``make coverage`` builds the top-level bench in Verilator with line, branch
 and user coverage, runs every test list in ``dv/tests/``, merges the data and
 checks the files below ``rtl/`` against 90 % of lines and branches. Every
-cover point of the RTL and of the test plan must be hit. Points are sorted by
-the type the coverage data gives them: line points, branch points (both arms
-of an ``if`` or a conditional) and user cover points. The rows of ``dv/coverage/exclusions.txt`` are applied
+cover point of the RTL and every covergroup bin of the test plan must be hit.
+Points are sorted by the type the coverage data gives them: line points,
+branch points (both arms of an ``if`` or a conditional), user cover points
+and covergroup bins. The rows of ``dv/coverage/exclusions.txt`` are applied
 first. A test that fails writes no coverage data, so a known issue also hides
 what only it reaches. ``dv/tests/cov.list`` holds directed tests for what the
 other lists miss.
@@ -825,16 +826,16 @@ other lists miss.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.8 % (1,272 of 1,287)
+     - 99.0 % (1,270 of 1,283)
    * - Branches of ``rtl/``
      - 90 %
-     - 99.8 % (625 of 626)
+     - 99.8 % (629 of 630)
    * - Cover points of ``rtl/``
      - every one
      - 2 of 2
-   * - Cover points of the test plan (``dv/tests/``, ``dv/tb/``)
+   * - Covergroup bins of the test plan (``dv/tb/imf_tb_cov.svh``)
      - every one
-     - 8 of 8
+     - 142 of 142
 
 Each exclusion is for code that cannot run once the design is elaborated and
 out of reset. A row excludes every point of the lines it matches, so a
@@ -865,60 +866,80 @@ Some unreachable lines are left in the figures because their text is the
 same as a reachable line's: the default arm's ``bus_done`` in ``imf_pd`` and
 the gain loop of ``inverse_gain`` in ``imf_cordic``.
 
-The test plan's key scenarios are cover properties in
-``dv/tests/cov_tests.svh``, which sample the ports and the model after every
-edge. ``make coverage`` reports them apart from the RTL's and requires each to
-be hit. The tests named here also fail if their
-scenario did not happen.
+The test plan is measured by the covergroups of ``dv/tb/imf_tb_cov.svh``.
+They sample the ports and the model once the bench has handled each edge,
+with plain coverpoints and crosses. The simulator's coverage data holds one
+point per bin, and ``make coverage`` counts them apart from the RTL and
+requires every bin to be hit or excluded by a row of kind ``bin`` in
+``dv/coverage/exclusions.txt``. No bin is excluded. Two bins need a signal
+that no port shows, so the bench reads it inside the design: the engine's
+swap request at the predistortion unit (``u_pd.cal_i.swap_req``) and the
+running table update of the engine (``u_cal.upd_busy``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 10 35
+   :widths: 20 45 35
 
-   * - Scenario
-     - Cover property
-     - Hits
-     - Tests
-   * - A bank swap requested in the chirp-start cycle
-     - ``CoverSwapAtStart_C``
-     - 1
-     - ``pd_swap_start``
-   * - A ramp crossing an integer N within 2 of ``MOD_MIN`` or ``MOD_MAX``
-     - ``CoverCrossNearLimit_C``
-     - 10
-     - ``mod_boundary``
-   * - A sync edge while a frame runs in the lead timeline
-     - ``CoverSyncInFrame_C``
-     - 3
-     - ``sync_midframe``
-   * - Fraction zero with dither off and the modulus equal to N
-     - ``CoverFracZeroPlain_C``
-     - 31203
-     - ``frac_zero`` and 9 more
-   * - A beat vector near the origin
-     - none at the top level
-     - 
-     - ``mon_cases`` of the monitor bench: a beat through the origin with four and eight rejections in a row. The top-level beat model has a fixed amplitude of half full scale
-   * - A commit written while a frame runs
-     - ``CoverCommitInFrame_C``
-     - 8
-     - ``commit_midframe``, ``commit_window``, ``cal_commit_mid``
-   * - ``arm`` and ``commit`` in one write
-     - ``CoverArmWithCommit_C``
-     - 69
-     - ``arm_commit``, ``cov_arm_commit_apply`` and 9 more
-   * - Calibration divergence, CAL_STATUS read back as diverged
-     - ``CoverCalDiverged_C``
-     - 220
-     - ``cal_diverge``
-   * - A discarded pass, CAL_STATUS read back as discarded
-     - ``CoverCalDiscarded_C``
-     - 3
-     - ``cal_los``, ``cov_cal_limits``
-   * - A sync and a commit apply in one clock
-     - ``imf_seq`` cover point of the withheld apply
-     - hit
-     - ``cov_sync_apply``
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_modulus``
+     - every lead cycle, modulus less the integer part of the corrected FCW
+     - offsets -3 to +4, each with dither off and on
+   * - ``cg_chirp``
+     - every lead chirp start
+     - the 8 profiles, up, down and CW ramps, start offset sign crossed
+       with zero and nonzero jitter
+   * - ``cg_frame``
+     - every lead frame start
+     - loops of 1 and of 2 or more
+   * - ``cg_swap``
+     - every bank swap request, from the bus at its completing edge and from
+       the engine at its rising request, against the lead chirp starts up to
+       2 cycles either side
+     - bus and engine, each before, at and after a chirp start
+   * - ``cg_sync``
+     - every sync edge of ``sync_i`` and every trigger write
+     - pin and trigger, each while idle, while armed and waiting, and in a
+       frame
+   * - ``cg_commit``
+     - every write of ``CTRL.commit``
+     - idle or in a frame, each alone and with ``arm``
+   * - ``cg_error``
+     - every PSLVERR, with the cause taken from the model state before the
+       access
+     - unmapped, read-only, commit lock, table strobes, active bank, pending
+       bank, bank owned by the engine, swap of an owned profile
+   * - ``cg_flags``
+     - every change of a sticky flag in the model
+     - each of the 8 flags set and cleared
+   * - ``cg_cal_pass``
+     - every pass that the engine model ends
+     - discarded, frozen, diverged and updated, converged or not
+   * - ``cg_update_stop``
+     - every write that completes while the engine updates a table
+     - disable, freeze, commit, retarget, and a write of the calibrated
+       profile
+   * - ``cg_mon_run``
+     - every run of rejected monitor samples that closes
+     - one sample, 2 to ``max_gap`` - 1, exactly ``max_gap`` and longer
+       (the chirp's measurement ends)
+   * - ``cg_corner``
+     - the corner cases of the requirements
+     - a swap requested in a chirp-start cycle, a ramp crossing an integer N
+       within 2 of ``MOD_MIN`` or ``MOD_MAX``, a sync edge in a frame,
+       fraction zero with dither off and the modulus equal to N, and a beat
+       sample with I and Q inside +/-1,024
+   * - ``cg_reset``
+     - every reset, against the model state it finds
+     - idle, armed, synced, the idle, ramp and return phases, the end of a
+       frame in the output timeline, and a commit waiting at the end of a
+       frame
+
+The tests that aim at a scenario also fail if it did not happen
+(``cov_arm_commit_apply``, ``cov_cal_limits``, ``cov_beat_origin``,
+``cov_engine_swap``). The cover point of ``imf_seq`` for a sync and a commit
+that apply in one clock is hit by ``cov_sync_apply``.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +984,28 @@ scenario did not happen.
      - ``CAL_CTRL.profile`` changed at 12 points of the first update, with a
        bus swap of the new profile pending: the swap applies at the next
        chirp start and no diverged flag is set
+   * - ``cov_reset_states``
+     - a reset in each state of ``cg_reset``, a sync while disarmed that
+       starts no frame, and a frame after the last reset whose first chirp
+       starts 12 cycles after its sync
+   * - ``cov_beat_origin``
+     - an I offset of half full scale moves the beat circle over the origin
+       while a frozen engine runs the recipe. ``MON_CFG.min_mag`` of 160, 400
+       and 800 gives runs of one, two and four rejected samples, and runs of
+       more than ``max_gap`` (4) that end a chirp's measurement. The test fails
+       without a run of exactly ``max_gap``, a single rejection and an ended
+       chirp, and the monitor and flags are compared with the model
+   * - ``cov_update_stops``
+     - disable, freeze, commit, retarget and a profile write, each written
+       while the engine updates, with no diverged flag after it. Writes to a
+       bank and a swap of the calibrated profile, and a write to a shadow bank
+       with a swap pending, end with PSLVERR
+   * - ``cov_engine_swap``
+     - measures the lag from a ramp end to the engine's swap request, then
+       sets the return of the calibrated profile so that the next chirp start
+       falls 2 and 1 cycles after, at, and 1 and 2 cycles before the request.
+       The test fails unless requests before, at and after a chirp start are
+       seen
 
 The two tests that first failed found faults that are now fixed: a trigger
 write completing on a PFD edge started the frame a cycle early, and the
@@ -972,11 +1015,12 @@ large positive error on a short ramp, which saturates node sums at the
 positive limit and the updated table at the lower limit, and checks every
 node of the new table against the specification.
 
-Two branches of ``imf_cal`` are not reached: a swap of the calibrated profile
+Three paths of ``imf_cal`` are not reached: a swap of the calibrated profile
 while the engine waits for the end of a pass, which no bus request can cause
-once the engine owns the profile, and the abort of an update by a swap
-request of its profile, which ``cov_cal_retarget_update`` aims at but does not
-hit.
+once the engine owns the profile, the abort of an update by a swap request of
+its profile, which ``cov_cal_retarget_update`` aims at but does not hit, and
+the zero mean of a pass that has enough samples but no slope measurement (the
+first arm of the ``mean_zero_q`` select).
 
 ``dv/tests/mut.list`` holds the tests written for mutants that survived the
 first run: ``mut_pd_short_ramp`` (predistortion of a ramp clamped to the

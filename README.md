@@ -82,7 +82,7 @@ make ci
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds, and the format check |
 | `make elab` | reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests on fixed seeds, and the register header check |
-| `make coverage` | line and branch coverage of `rtl/` from the top-level tests, against 90%, and every cover point |
+| `make coverage` | line and branch coverage of `rtl/` from the top-level tests, against 90%, every cover point and every covergroup bin |
 | `make formal` | proofs of the properties in `formal/`, each also run as an assertion in every simulation |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
 | `make synth` | synthesis of the full design at the slow corner |
@@ -115,9 +115,9 @@ Each figure names the make target that measured it on this design.
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
 | Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 7 seeds of 128 random frames each | `test` |
-| Line coverage of `rtl/` | 90% | 98.8% (1,272 of 1,287) | `coverage` |
-| Branch coverage of `rtl/` | 90% | 99.8% (625 of 626) | `coverage` |
-| Cover points | every cover point of `rtl/` and of the test plan | 2 of 2 in `rtl/`, 8 of 8 in the test plan | `coverage` |
+| Line coverage of `rtl/` | 90% | 99.0% (1,270 of 1,283) | `coverage` |
+| Branch coverage of `rtl/` | 90% | 99.8% (629 of 630) | `coverage` |
+| Cover points | every cover point of `rtl/` and every covergroup bin of the test plan | 2 of 2 in `rtl/`, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
 | Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +49.9 ps (`imf_mon` CORDIC stage) | `synth` |
