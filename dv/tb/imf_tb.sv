@@ -229,6 +229,7 @@ module imf_tb;
 
   // Hand the completing transfer to the model
   function automatic void apb_complete();
+    cov_before_transfer();
     model.apb_access(apb_fire_write, apb_fire_addr, apb_fire_wdata, apb_fire_strb,
                      longint'(clk_count), current_cycle, apb_pred_err, apb_pred_rdata,
                      apb_pred_rmask);
@@ -395,6 +396,7 @@ module imf_tb;
   `include "imf_tb_apb.svh"
   `include "imf_tb_util.svh"
   `include "imf_tb_cal.svh"
+  `include "imf_tb_cov.svh"
   `include "main_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
