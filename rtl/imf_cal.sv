@@ -275,14 +275,8 @@ module imf_cal
       count_q   <= '0;
       events_q  <= '0;
       counted_q <= 1'b0;
-    end else if (!cal_cfg_i.en || restart || count_restart) begin
-      armed_q   <= cal_cfg_i.en;
-      last_q    <= 1'b0;
-      count_q   <= '0;
-      events_q  <= '0;
-      counted_q <= 1'b0;
-    end else if (count_stop) begin
-      armed_q   <= 1'b0;
+    end else if (!cal_cfg_i.en || restart || count_restart || count_stop) begin
+      armed_q   <= cal_cfg_i.en && !count_stop;
       last_q    <= 1'b0;
       count_q   <= '0;
       events_q  <= '0;
@@ -568,6 +562,7 @@ module imf_cal
     end else if (restart) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
+      count_stop   = 1'b0;
       div_start    = 1'b0;
       root_start   = 1'b0;
       upd_start    = 1'b0;
