@@ -39,6 +39,12 @@ module imf_cal
   // their own clock.
   localparam int unsigned EventDelay = MonPipeLat;
   localparam logic [CalRmsW-1:0] RmsMax = '1;
+  // Clocks after the K-th ramp end at which a discarded, frozen or diverged pass is reported, so
+  // that a CAL_CTRL write or a commit ends it or not at a fixed clock. A report shows in the
+  // clock after its decision.
+  localparam int unsigned ReportTimerW = 8;
+  localparam logic [ReportTimerW-1:0] DiscardReport = ReportTimerW'(CalDiscardReport - 1);
+  localparam logic [ReportTimerW-1:0] DecideReport = ReportTimerW'(CalDecideReport - 1);
 
   typedef enum logic [3:0] {
     StOff,
@@ -88,6 +94,10 @@ module imf_cal
   logic armed_q;
   logic last_q;
   logic [CalChirpW-1:0] count_q;
+  logic freeze_q;
+  logic [ReportTimerW-1:0] report_timer_q;
+  logic discard_due;
+  logic decide_due;
   event_t [EventDelay-1:0] events_q;
   event_t event_in;
   event_t event_out;
@@ -142,9 +152,7 @@ module imf_cal
   logic signed [PdW-1:0] upd_wr_data;
   logic pend;
   logic pend_q;
-  logic swap_req_q;
   logic swap_req_d;
-  logic swap_req;
 
   // Results of the pass, reported together when it ends
   logic [CalRmsW-1:0] pass_rms_q;
@@ -302,10 +310,26 @@ module imf_cal
     end
   end
 
-  assign event_out  = events_q[EventDelay-1];
+  assign event_out = events_q[EventDelay-1];
+
+  // Take freeze at the K-th ramp end and time the report from there
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_q       <= 1'b0;
+      report_timer_q <= '0;
+    end else if (event_in.last_end) begin
+      freeze_q       <= cal_cfg_i.freeze;
+      report_timer_q <= ReportTimerW'(1);
+    end else if (report_timer_q != '1) begin
+      report_timer_q <= report_timer_q + ReportTimerW'(1);
+    end
+  end
+
+  assign discard_due = report_timer_q >= DiscardReport;
+  assign decide_due  = report_timer_q >= DecideReport;
 
   // Count samples only while the pass collects, so the next pass's idle samples hold no drain
-  assign collecting = (state_q == StCollect) || (state_q == StWaitEnd);
+  assign collecting  = (state_q == StCollect) || (state_q == StWaitEnd);
 
   imf_cal_acc #(
       .SqSumW   (SqSumW),
@@ -470,10 +494,12 @@ module imf_cal
       StDrain: begin
         if (!acc_busy) begin
           if (too_few_q) begin
-            publish        = 1'b1;
-            publish_result = CalResDiscarded;
-            state_d        = StCollect;
-            acc_clear      = 1'b1;
+            if (discard_due) begin
+              publish        = 1'b1;
+              publish_result = CalResDiscarded;
+              state_d        = StCollect;
+              acc_clear      = 1'b1;
+            end
           end else begin
             div_start = 1'b1;
             state_d   = StDivide;
@@ -496,19 +522,23 @@ module imf_cal
         pass_mean_d = mean_zero_q ? '0 : mean_round_q;
         pass_conv_d = pass_rms_q < cal_cfg_i.conv_thr;
         if (prev_valid_q && ({1'b0, pass_rms_q} > {prev_rms_q, 1'b0})) begin
-          publish        = 1'b1;
-          publish_result = CalResDiverged;
-          div_flag_d     = 1'b1;
-          swap_req_d     = 1'b1;
-          prev_valid_d   = 1'b0;
-          count_stop     = 1'b1;
-          state_d        = StStopped;
-        end else if (cal_cfg_i.freeze) begin
-          publish        = 1'b1;
-          publish_result = CalResNone;
-          prev_valid_d   = 1'b0;
-          state_d        = StCollect;
-          acc_clear      = 1'b1;
+          if (decide_due) begin
+            publish        = 1'b1;
+            publish_result = CalResDiverged;
+            div_flag_d     = 1'b1;
+            swap_req_d     = 1'b1;
+            prev_valid_d   = 1'b0;
+            count_stop     = 1'b1;
+            state_d        = StStopped;
+          end
+        end else if (freeze_q) begin
+          if (decide_due) begin
+            publish        = 1'b1;
+            publish_result = CalResNone;
+            prev_valid_d   = 1'b0;
+            state_d        = StCollect;
+            acc_clear      = 1'b1;
+          end
         end else begin
           upd_start  = 1'b1;
           count_stop = 1'b1;
@@ -607,7 +637,6 @@ module imf_cal
       too_few_q       <= 1'b0;
       result_q        <= CalResNone;
       passes_q        <= '0;
-      swap_req_q      <= 1'b0;
       div_flag_q      <= 1'b0;
       conv_flag_q     <= 1'b0;
       pass_flag_q     <= 1'b0;
@@ -621,7 +650,6 @@ module imf_cal
       mean_q       <= mean_d;
       result_q     <= result_d;
       passes_q     <= passes_d;
-      swap_req_q   <= swap_req_d;
       div_flag_q   <= div_flag_d;
       conv_flag_q  <= conv_flag_d;
       pass_flag_q  <= pass_flag_d;
@@ -630,15 +658,11 @@ module imf_cal
         mean_negative_q <= slope_sum[SlopeSumW-1];
         mean_zero_q     <= slope_count == '0;
       end
-      if (state_q == StDecide) begin
+      if (state_q == StDecide && (publish || upd_start)) begin
         prev_rms_q <= pass_rms_q;
       end
     end
   end
-
-  // Drop the registered swap when a CAL_CTRL write or a commit in its clock ends the pass, as
-  // the update's accesses are dropped. The profile then still is the one it was decided on.
-  assign swap_req = swap_req_q && cal_cfg_i.en && !restart;
 
   // Drive predistortion
   always_comb begin
@@ -650,7 +674,10 @@ module imf_cal
     pd_o.wr_req   = upd_wr_req && !upd_abort;
     pd_o.wr_index = upd_wr_index;
     pd_o.wr_data  = upd_wr_data;
-    pd_o.swap_req = swap_req;
+
+    // Request the swap in the clock that decides the report, so that a CAL_CTRL write or a commit
+    // drops both or neither
+    pd_o.swap_req = swap_req_d;
   end
 
   // Report
@@ -686,6 +713,12 @@ module imf_cal
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
+  `IMF_ASSERT(SwapWithReport, pd_o.swap_req |-> publish)
+  `IMF_ASSERT(DiscardOnTime,
+              publish && (publish_result == CalResDiscarded) |-> report_timer_q == DiscardReport)
+  `IMF_ASSERT(
+      DecisionOnTime,
+      publish && (div_flag_d || (state_q == StDecide && freeze_q)) |-> report_timer_q == DecideReport)
   `IMF_ASSERT(
       ReportTogether,
       ((rms_d != rms_q) || (mean_d != mean_q) || (result_d != result_q) || (div_flag_d || conv_flag_d)) |-> pass_flag_d)

@@ -72,6 +72,11 @@ package imf_pkg;
   localparam int unsigned SamplePeriod = 12;
   localparam int unsigned MonPipeLat = 27;
 
+  // Clocks from the K-th ramp end of a calibration pass to the report of a discarded pass, and of
+  // a frozen or diverged one
+  localparam int unsigned CalDiscardReport = 55;
+  localparam int unsigned CalDecideReport = 130;
+
   // Ramp-relative cycle index carried by the event record
   localparam int unsigned KW = 18;
 

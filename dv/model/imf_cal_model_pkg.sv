@@ -16,6 +16,9 @@ package imf_cal_model_pkg;
   localparam longint MeanMin = -(longint'(1) << (CalMeanW - 1));
   localparam longint PositionEnd = longint'(PdEntries - 1) << PdPosFracW;
   localparam int IntervalLen = 128;
+
+  // Earliest report of an update after the K-th ramp end, in clocks
+  localparam int CalUpdateEarliest = 355;
   localparam int IntervalFull = 32;
 
   // Outcome of a pass
@@ -403,8 +406,10 @@ package imf_cal_model_pkg;
       return u[i];
     endfunction
 
-    // Ramp of a chirp of the calibrated profile ended, 1 when it ends a pass
-    function bit chirp_end(int chirp, int active[PdEntries], output imf_cal_pass_t pass);
+    // Ramp of a chirp of the calibrated profile ended, 1 when it ends a pass. The pass takes
+    // freeze as it stands at this ramp end, which a caller that sees the ramp end late gives.
+    function bit chirp_end(int chirp, int active[PdEntries], output imf_cal_pass_t pass,
+                           input int freeze_at_end = -1);
       int position;
       pass = '{result: CalPassDiscarded, default: 0};
       if (state != StateCount) return 0;
@@ -412,12 +417,12 @@ package imf_cal_model_pkg;
 
       // End with the ramp of the chirp that filled the pass
       if (!pass_full || position == 0 || position != started.size()) return 0;
-      evaluate(active, pass);
+      evaluate(active, pass, (freeze_at_end < 0) ? cfg.freeze : freeze_at_end[0]);
       return 1;
     endfunction
 
     // Pass end
-    function void evaluate(int active[PdEntries], output imf_cal_pass_t pass);
+    function void evaluate(int active[PdEntries], output imf_cal_pass_t pass, input bit freeze);
       pass = '{result: CalPassDiscarded, default: 0};
       pass.profile = cfg.profile;
       pass.count = count;
@@ -452,7 +457,7 @@ package imf_cal_model_pkg;
         pass.swap = 1;
         status.result = CalResDiverged;
         status.stopped = 1;
-      end else if (cfg.freeze) begin
+      end else if (freeze) begin
         pass.result = CalPassFrozen;
         status.result = CalResNone;
       end else begin

@@ -10,8 +10,9 @@ module imf_cal_tb;
   localparam int RingSize = 128;
   localparam int SettleClocks = 8;
   localparam int AbortClocks = 4;
-  localparam int DiscardLimit = 55;
-  localparam int DecisionLimit = 130;
+  localparam int DiscardLimit = CalDiscardReport;
+  localparam int DecisionLimit = CalDecideReport;
+  localparam int UpdateEarliest = CalUpdateEarliest;
   localparam int UpdateLimit = 1030;
   localparam int UpdateSpan = 900;
   localparam int LeadGapMin = 150;
@@ -383,6 +384,7 @@ module imf_cal_tb;
   int unsigned resets = 0;
   int unsigned bus_swaps_applied_mid = 0;
   longint      worst_report = 0;
+  longint      best_update_report = 0;
 
   // Requests from the test sequence
   bit          cfg_request = 0;
@@ -508,6 +510,18 @@ module imf_cal_tb;
     if (edge_count + 1 - item.evaluated > worst_report)
       worst_report = edge_count + 1 - item.evaluated;
 
+    // A pass without an update reports at a fixed clock, an update no earlier than its bound
+    if (pass.result != CalPassUpdated && edge_count + 1 - item.evaluated != report_limit(item))
+      fail($sformatf("%s: reported %0d clocks after its last ramp end, expected %0d", where,
+                     edge_count + 1 - item.evaluated, report_limit(item)));
+    if (pass.result == CalPassUpdated) begin
+      if (edge_count + 1 - item.evaluated < UpdateEarliest)
+        fail($sformatf("%s: reported %0d clocks after its last ramp end, earliest %0d", where,
+                       edge_count + 1 - item.evaluated, UpdateEarliest));
+      if (best_update_report == 0 || edge_count + 1 - item.evaluated < best_update_report)
+        best_update_report = edge_count + 1 - item.evaluated;
+    end
+
     // Reported fields and flags
     if (pass.result != CalPassDiscarded) begin
       shown.rms  = pass.rms;
@@ -547,13 +561,13 @@ module imf_cal_tb;
       if (wrong > 5) fail($sformatf("%s: %0d nodes wrong in all", where, wrong));
     end
 
-    // Swap request of an update or a rollback in the clock of the report
+    // Swap request of an update or a rollback, taken at the edge that shows the report
     if (pass.swap) begin
       swap_expected = 1'b1;
-      if (!pd_out.swap_req)
-        fail($sformatf("%s: no swap request in the clock of the report", where));
-      else if (pd_out.profile != pass.profile)
-        fail($sformatf("%s: swap request for profile %0d", where, pd_out.profile));
+      if (!swap_seen)
+        fail($sformatf("%s: no swap request taken at the edge of the report", where));
+      else if (swap_profile != pass.profile)
+        fail($sformatf("%s: swap request for profile %0d", where, swap_profile));
     end
 
     // Update span from its first table read to the swap request
@@ -575,9 +589,9 @@ module imf_cal_tb;
       swap_expected = 1'b0;
       if (flag_pass) check_report();
       else if (flag_conv || flag_div) fail("converged or diverged flag without a pass-done pulse");
-      if (pd_out.swap_req && !swap_expected)
+      if (swap_seen && !swap_expected)
         fail($sformatf("swap request for profile %0d outside the report of an update or rollback",
-                       pd_out.profile));
+                       swap_profile));
 
       // Start of the update
       if (pending.size() != 0 && pending[0].pass.result == CalPassUpdated &&
@@ -1074,6 +1088,7 @@ module imf_cal_tb;
       error_amp = 20000;
       noise_amp = 2000;
       wait_chirps(4);
+
       c.en = 1'b0;
       wait_idle_engine(UpdateLimit * 2);
       apply_cfg(c);
@@ -1158,6 +1173,7 @@ module imf_cal_tb;
     $display("cal: model saturations: %0d errors, %0d node sums, %0d updated nodes",
              model.errors_saturated, model.nodes_saturated, model.updates_saturated);
     $display("cal: longest report after the last ramp end %0d clocks", worst_report);
+    $display("cal: earliest update report after the last ramp end %0d clocks", best_update_report);
     if (passes_checked == 0) fail("no pass checked");
     if (pending.size() != 0) fail("a pass was never reported");
     if (errors == 0) begin
