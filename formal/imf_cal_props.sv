@@ -47,19 +47,19 @@ module imf_cal_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_end_q <= 1'b0;
-      divide_q   <= 1'b0;
-      root_q     <= 1'b0;
-      decide_q   <= 1'b0;
+      wait_end_q   <= 1'b0;
+      divide_q     <= 1'b0;
+      root_q       <= 1'b0;
+      decide_q     <= 1'b0;
       decide_due_q <= 1'b0;
-      dwell_q    <= '0;
+      dwell_q      <= '0;
     end else begin
-      wait_end_q <= in_wait_end;
-      divide_q   <= in_divide;
-      root_q     <= in_root;
-      decide_q   <= in_decide;
+      wait_end_q   <= in_wait_end;
+      divide_q     <= in_divide;
+      root_q       <= in_root;
+      decide_q     <= in_decide;
       decide_due_q <= report_timer >= 8'(CalDecideReport - 1);
-      dwell_q    <= dwell;
+      dwell_q      <= dwell;
     end
   end
 
