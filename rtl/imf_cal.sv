@@ -284,7 +284,7 @@ module imf_cal
       events_q  <= '0;
       counted_q <= 1'b0;
     end else if (!cal_cfg_i.en || restart || count_restart || count_stop) begin
-      armed_q   <= cal_cfg_i.en && !count_stop;
+      armed_q   <= cal_cfg_i.en && !count_stop && (state_d != StStopped);
       last_q    <= 1'b0;
       count_q   <= '0;
       events_q  <= '0;
@@ -579,7 +579,7 @@ module imf_cal
 
     // Leave the pass on disable, retarget or commit
     // A start decided in the same clock is dropped too, because nothing would
-    // watch the update that it begins.
+    // watch the update that it begins. A stopped engine stays stopped until disabled.
     if (!cal_cfg_i.en) begin
       state_d    = StOff;
       div_start  = 1'b0;
@@ -589,7 +589,7 @@ module imf_cal
       swap_req_d = 1'b0;
       publish    = 1'b0;
       div_flag_d = 1'b0;
-    end else if (restart) begin
+    end else if (restart && (state_q != StStopped)) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
       count_stop   = 1'b0;

@@ -1089,6 +1089,17 @@ module imf_cal_tb;
       noise_amp = 2000;
       wait_chirps(4);
 
+      // Commit and retarget a stopped engine, which stays stopped
+      wait_idle_engine(UpdateLimit * 2);
+      commit_advance = $urandom_range(0, 63);
+      commit_request = 1;
+      while (commit_request) @(negedge clk);
+      wait_chirps(2);
+      c.profile = ProfileW'((c.profile + 1) % NumProfiles);
+      apply_cfg(c);
+      wait_chirps(2);
+      $display("cal: diverge round %0d, stopped %0b after a commit and a retarget", s,
+               status.stopped);
       c.en = 1'b0;
       wait_idle_engine(UpdateLimit * 2);
       apply_cfg(c);
