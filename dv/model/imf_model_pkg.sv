@@ -13,10 +13,13 @@ package imf_model_pkg;
   localparam int CalOutsideApply = 4;
   localparam int MonFlagSlack = 4;
 
-  // Latest engine swap request after the ramp end of a pass, in clocks: the monitor and event
-  // delay (27), drain (2), division (49), root (25), decision (1), the update bound of the
-  // specification (900) and the request register (1). Each bus access to a bank RAM adds one.
-  localparam int CalRequestLatest = MonPipeLat + 2 + 49 + 25 + 1 + 900 + 1;
+  // Latest engine swap request of an update after the ramp end of its pass, in clocks, the
+  // report bound of the specification. Each bus access to a bank RAM adds one.
+  localparam int CalRequestLatest = 1030;
+
+  // Clocks by which the engine model's ramp end and chirp start lie before the clock in which the
+  // design's engine sees them
+  localparam int CalEventSkew = 1;
 
   // Expected values of one lead cycle
   typedef struct {
@@ -48,12 +51,19 @@ package imf_model_pkg;
     int carry3_d2;
   } imf_mash_state_t;
 
-  // Swap request of the calibration engine, made at a clock between early and late
+  // Swap request of the calibration engine, made at a clock between early and late. A request
+  // of an update that a CAL_CTRL write or a commit may have cut short is optional until the
+  // design shows whether it came, and keeps the status from before the report.
   typedef struct {
     int unsigned profile;
     longint early;
     longint late;
     longint access_base;
+    bit optional;
+    longint boundary;
+    imf_cal_model_status_t prior;
+    bit [NumFlags-1:0] flags_before;
+    int unsigned passes_after;
   } imf_cal_swap_t;
 
   // Engine input, handed over in clock order
@@ -250,6 +260,19 @@ package imf_model_pkg;
     longint unsigned cal_updates_seen;
     imf_cal_swap_t cal_swaps[$];
     imf_cal_swap_t fork_req;
+
+    // The last pass whose report a CAL_CTRL write or a commit may still cut, and the clock from
+    // which chirps count for a pass
+    bit cal_open;
+    imf_cal_pass_e cal_open_result;
+    int unsigned cal_open_profile;
+    longint cal_open_ramp_end;
+    imf_cal_model_status_t cal_open_before;
+    bit [NumFlags-1:0] cal_open_flags;
+    longint cal_count_from;
+    longint unsigned cal_cuts;
+    longint unsigned cal_cuts_open;
+    longint unsigned cal_cuts_resolved;
     bit fork_open;
     int unsigned fork_count;
     int unsigned fork_profile;
@@ -373,6 +396,11 @@ package imf_model_pkg;
       now_clk = 0;
       chirp_serial = 0;
       cal_swaps.delete();
+      cal_open = 0;
+      cal_count_from = -1;
+      cal_cuts = 0;
+      cal_cuts_open = 0;
+      cal_cuts_resolved = 0;
       fork_open = 0;
       fork_count = 0;
       fork_primary = 0;
@@ -689,10 +717,12 @@ package imf_model_pkg;
     // Engine swap request for profile p, made at a clock from early to late
     function void cal_request(int unsigned p, longint early, longint late);
       imf_cal_swap_t req;
+      req = '{default: 0};
       req.profile = p;
       req.early = early;
       req.late = late;
       req.access_base = longint'(pd_bus_accesses);
+      req.boundary = -1;
       cal_swaps.push_back(req);
     endfunction
 
@@ -785,17 +815,26 @@ package imf_model_pkg;
       imf_cal_pass_t pass;
       int active_words[PdEntries];
       int unsigned p;
+      bit ends_pass;
       if (cal_trace && ev.kind != CalEvSample)
         $display("CAL_TRACE clk %0d: %s profile %0d chirp %0d at %0d, engine passes %0d",
                  ev.clk, ev.kind.name(), ev.profile, ev.serial, ev.ramp_end_clk,
                  cal.status.passes);
       case (ev.kind)
         CalEvSettings: begin
+          ends_pass = (cal.cfg.en && !ev.cfg.en) || (ev.cfg.en && ev.cfg.profile != cal.cfg.profile);
+          if (ends_pass) cal_cut(ev.clk);
+          if ((ev.cfg.en && !cal.cfg.en) || (ev.cfg.en && ev.cfg.profile != cal.cfg.profile))
+            cal_count_from = ev.clk;
           if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile)
             cal_swap_guessed = 0;
           cal.set_cfg(ev.cfg);
         end
         CalEvCommit: begin
+          if (cal.cfg.en) begin
+            cal_cut(ev.clk);
+            cal_count_from = ev.clk;
+          end
           cal_swap_guessed = 0;
           cal.set_cfg(ev.cfg);
           cal.commit();
@@ -803,24 +842,39 @@ package imf_model_pkg;
         CalEvTouch: cal.bus_touch();
         CalEvSwap:
         if (ev.profile == cal.cfg.profile) begin
+          cal_count_from = ev.clk;
           cal.pass_end();
           cal.swap_applied();
         end
         CalEvChirpStart:
-        // Count with the K of the output-timeline start, which the event carries
-        if (ev.profile == cal.cfg.profile)
+        // Count with the K of the output-timeline start, which the event carries. A chirp that
+        // started before an enable, retarget, commit or swap that the engine took since does not
+        // count, although its event arrives later.
+        if (ev.profile == cal.cfg.profile && ev.ramp_end_clk + CalEventSkew > cal_count_from)
           void'(cal.chirp_start(int'(ev.serial), int'(ev.cfg.chirps)));
         CalEvSample: cal.sample(ev.sample);
         CalEvRampEnd: begin
+          imf_cal_model_status_t prior;
+          bit [NumFlags-1:0] flags_before;
           if (ev.profile != cal.cfg.profile) return;
           p = ev.profile;
+          prior = cal.status;
+          flags_before = flags;
           foreach (active_words[i]) active_words[i] = pd_table[pd_sel[p]][p][i];
-          if (!cal.chirp_end(int'(ev.serial), active_words, pass)) return;
+
+          // Take freeze as it stood at the ramp end
+          if (!cal.chirp_end(int'(ev.serial), active_words, pass, int'(ev.cfg.freeze))) return;
           cal_passes_seen++;
           flags[FlagCalPass] = 1;
           if (pass.converged) flags[FlagCalConv] = 1;
           if (pass.diverged) flags[FlagCalDiv] = 1;
           cal_window_end = ev.ramp_end_clk + CalRequestLatest + longint'(pd_bus_accesses);
+          cal_open = 1;
+          cal_open_result = pass.result;
+          cal_open_profile = p;
+          cal_open_ramp_end = ev.ramp_end_clk + CalEventSkew;
+          cal_open_before = prior;
+          cal_open_flags = flags_before;
 
           // End a pass without an update at its ramp end, so every later chirp start counts
           if (pass.result != CalPassUpdated) cal.pass_end();
@@ -830,17 +884,136 @@ package imf_model_pkg;
               pd_table[!pd_sel[p]][p][i] = pass.words[i];
               pd_known[!pd_sel[p]][p][i] = 1;
             end
+            cal_request(p, cal_open_ramp_end + CalUpdateEarliest - 1,
+                        cal_open_ramp_end + CalRequestLatest);
+            cal_swaps[$].prior = prior;
+            cal_swaps[$].flags_before = flags_before;
+            cal_swaps[$].passes_after = cal.status.passes;
+          end else if (pass.swap) begin
+            cal_request(p, cal_open_ramp_end + CalDecideReport - 2,
+                        cal_open_ramp_end + CalDecideReport + 1);
           end
-          if (pass.swap) cal_request(p, ev.ramp_end_clk, ev.ramp_end_clk + CalRequestLatest);
         end
         default: ;
       endcase
     endfunction
 
+    // A CAL_CTRL write or a commit at clock t ends the engine's pass. A report that the engine
+    // shows at a fixed clock after the ramp end is cut when t comes before it, and so is every
+    // update reported after t. The report of an update comes at a clock that the specification
+    // leaves open, so inside its bounds both outcomes stay open until the design shows one.
+    function void cal_cut(longint t);
+      longint due;
+      int n;
+      if (!cal_open) return;
+      cal_open = 0;
+      case (cal_open_result)
+        CalPassDiscarded: due = cal_open_ramp_end + CalDiscardReport;
+        CalPassUpdated:   due = cal_open_ramp_end + CalUpdateEarliest;
+        default:          due = cal_open_ramp_end + CalDecideReport;
+      endcase
+
+      // Find the request of the pass, if it still waits
+      n = -1;
+      foreach (cal_swaps[i]) if (cal_swaps[i].profile == cal_open_profile) n = i;
+      if (t < due) begin
+        cal_cuts++;
+        if (cal_trace)
+          $display("CAL_TRACE clk %0d: %s pass cut before its report", t, cal_open_result.name());
+        cal_unreport(cal_open_before, cal_open_flags);
+        if (n >= 0) cal_swaps.delete(n);
+        if (cal_open_result == CalPassUpdated) cal_forget_shadow(cal_open_profile);
+        return;
+      end
+      if (cal_open_result != CalPassUpdated || n < 0) return;
+      if (request_late(cal_swaps[n]) < t) return;
+
+      // Leave both outcomes open until a read or the modulus tells them apart
+      cal_cuts_open++;
+      cal_swaps[n].optional = 1;
+      cal_swaps[n].late = t - longint'(pd_bus_accesses) + cal_swaps[n].access_base;
+      if (cal_trace)
+        $display("CAL_TRACE clk %0d: update may have reported before the cut, %0d or %0d passes",
+                 t, cal_swaps[n].prior.passes, cal_swaps[n].passes_after);
+    endfunction
+
+    // Undo a report that the design never showed
+    function void cal_unreport(imf_cal_model_status_t prior, bit [NumFlags-1:0] flags_before);
+      cal.status.passes = prior.passes;
+      cal.status.result = prior.result;
+      cal.status.rms = prior.rms;
+      cal.status.mean = prior.mean;
+      cal.status.prev_valid = prior.prev_valid;
+      cal.status.stopped = 0;
+      if (cal.state == imf_cal_model::StateStopped || cal.state == imf_cal_model::StateWaitSwap)
+        cal.state = imf_cal_model::StateCount;
+      cal.set_busy();
+      flags[FlagCalPass] = flags[FlagCalPass] && flags_before[FlagCalPass];
+      flags[FlagCalConv] = flags[FlagCalConv] && flags_before[FlagCalConv];
+      flags[FlagCalDiv] = flags[FlagCalDiv] && flags_before[FlagCalDiv];
+    endfunction
+
+    // A cut update has written part of the shadow bank
+    function void cal_forget_shadow(int unsigned p);
+      for (int i = 0; i < PdEntries; i++) pd_known[!pd_sel[p]][p][i] = 0;
+    endfunction
+
+    // An optional engine request did not come
+    function void cal_drop_optional(imf_cal_swap_t req);
+      cal_cuts_resolved++;
+      if (cal_trace) $display("CAL_TRACE clk %0d: cut update had not reported", now_clk);
+      cal_unreport(req.prior, req.flags_before);
+      cal_forget_shadow(req.profile);
+    endfunction
+
+    // CAL_PASSES as read from the design tells whether an optional request came. Passes reported
+    // after the cut count in both outcomes, so only the report of the cut update is undone.
+    function void cal_passes_seen_at(int unsigned seen);
+      imf_cal_swap_t kept[$];
+      foreach (cal_swaps[n]) begin
+        imf_cal_swap_t req;
+        req = cal_swaps[n];
+        if (!req.optional || (fork_open && fork_req.profile == req.profile)) begin
+          kept.push_back(req);
+          continue;
+        end
+        if (seen == ((cal.status.passes - 1) & 16'hFFFF)) begin
+          if (cal.status.passes == req.passes_after) begin
+            cal_drop_optional(req);
+          end else begin
+            cal_cuts_resolved++;
+            cal.status.passes = (cal.status.passes - 1) & 16'hFFFF;
+            cal_forget_shadow(req.profile);
+          end
+        end else if (seen == (cal.status.passes & 16'hFFFF)) begin
+          cal_cuts_resolved++;
+          if (cal_trace) $display("CAL_TRACE clk %0d: cut update had reported", now_clk);
+          req.optional = 0;
+          if (req.boundary >= 0) begin
+            pd_sel[req.profile] = !pd_sel[req.profile];
+            cal_post(CalEvSwap, req.boundary, req.profile);
+          end else begin
+            kept.push_back(req);
+          end
+        end else begin
+          notes.push_back($sformatf("model: CAL_PASSES %0d after a cut update, expected %0d or %0d",
+                                    seen, (cal.status.passes - 1) & 16'hFFFF, cal.status.passes));
+          kept.push_back(req);
+        end
+      end
+      cal_swaps = kept;
+    endfunction
+
+    // An optional request is still open
+    function bit cal_cut_open();
+      foreach (cal_swaps[n]) if (cal_swaps[n].optional) return 1;
+      return 0;
+    endfunction
+
     // Reported fields are not settled from a ramp end of the calibrated profile until the latest
     // clock its pass result can show, nor while events wait for a fork
     function bit cal_settled();
-      if (fork_open || cal_swap_guessed || now_clk <= cal_window_end) return 0;
+      if (fork_open || cal_swap_guessed || now_clk <= cal_window_end || cal_cut_open()) return 0;
       foreach (cal_events[n])
         if (cal_events[n].kind == CalEvRampEnd && cal_events[n].ramp_end_clk <= now_clk &&
             cal_events[n].profile == cal.cfg.profile)
@@ -876,10 +1049,16 @@ package imf_model_pkg;
       foreach (cal_swaps[n]) begin
         imf_cal_swap_t req;
         req = cal_swaps[n];
-        if (request_late(req) < now_clk) begin
+        if (req.optional && request_late(req) < now_clk && req.profile != p_chirp) begin
+          // An optional request that came applied at the first chirp start after it
+          if (req.boundary < 0) req.boundary = now_clk;
+          kept.push_back(req);
+        end else if (req.optional && request_late(req) < now_clk && fork_open) begin
+          kept.push_back(req);
+        end else if (request_late(req) < now_clk && !req.optional) begin
           pd_sel[req.profile] = !pd_sel[req.profile];
           cal_post(CalEvSwap, now_clk, req.profile);
-        end else if (req.early < now_clk && req.profile == p_chirp && !fork_open) begin
+        end else if ((req.early < now_clk || req.optional) && req.profile == p_chirp && !fork_open) begin
           fork_open = 1;
           fork_count++;
           fork_profile = req.profile;
@@ -902,7 +1081,8 @@ package imf_model_pkg;
       fork_open = 0;
       if (primary) begin
         fork_primary++;
-        cal_post(CalEvSwap, fork_clk, fork_profile);
+        if (fork_req.optional) cal_cuts_resolved++;
+        cal_post(CalEvSwap, (fork_req.boundary >= 0) ? fork_req.boundary : fork_clk, fork_profile);
         return;
       end
       fork_alternate++;
@@ -910,6 +1090,12 @@ package imf_model_pkg;
       pd_sel[fork_profile] = fork_alt_bank;
       if (chirp != null && chirp.profile == fork_profile && chirp.lead_start == fork_lead)
         chirp.pd_bank = fork_alt_bank;
+
+      // An optional request whose last clock has passed never came
+      if (fork_req.optional && request_late(fork_req) < fork_clk) begin
+        cal_drop_optional(fork_req);
+        return;
+      end
       if (fork_req.early < fork_clk) fork_req.early = fork_clk;
       cal_swaps.push_front(fork_req);
     endfunction
@@ -941,7 +1127,7 @@ package imf_model_pkg;
     function void cal_swaps_outside();
       imf_cal_swap_t kept[$];
       foreach (cal_swaps[n]) begin
-        if (request_late(cal_swaps[n]) + CalOutsideApply <= now_clk) begin
+        if (!cal_swaps[n].optional && request_late(cal_swaps[n]) + CalOutsideApply <= now_clk) begin
           pd_sel[cal_swaps[n].profile] = !pd_sel[cal_swaps[n].profile];
           cal_post(CalEvSwap, now_clk, cal_swaps[n].profile);
         end else begin
