@@ -7,6 +7,7 @@ task automatic rand_test_dispatch(input string name, output bit found);
     "sync_arm_window": rand_test_sync_arm_window();
     "commit_count_lower": rand_test_commit_count_lower();
     "swap_near_start": rand_test_swap_near_start();
+    "cal_cut_sweep": rand_test_cal_cut_sweep();
     default: found = 1'b0;
   endcase
 endtask
@@ -144,6 +145,7 @@ task automatic rand_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] da
   bit err;
   apb_read_err(addr, data, err);
   if (err && !apb_aborted) rand_note("pslverr read");
+  if (addr == RegCalPasses && !err && !apb_aborted) model.cal_passes_seen_at(int'(data[15:0]));
 endtask
 
 // Short chirp profile near the minimum lengths, some below them
@@ -290,13 +292,17 @@ task automatic rand_commit();
   bit with_arm;
   bit busy;
   if (!rand_commit_settled() || model.frame_pending) return;
-  if (rand_cal_loop && rand_cal_on) return;
-  with_arm = !model.arm && (rnd() % 3 == 0);
   busy = model.lead_busy();
+
+  // An idle commit applies at a clock that the model does not know, so with the engine on it
+  // waits until no pass report is due
+  if (rand_cal_on && !busy && !rand_cal_idle()) return;
+  with_arm = !model.arm && (rnd() % 3 == 0);
   if (model.arm && model.commit_pending) return;
   rand_write(RegCtrl, {29'd0, 1'b1, model.sync_src, with_arm | model.arm}, 4'hF, "ctrl");
   rand_note(busy ? "commits in frame" : "commits idle");
   if (with_arm) rand_note("arm with commit");
+  if (rand_cal_on) rand_note(busy ? "cal commits in frame" : "cal commits idle");
 endtask
 
 // Sync pulse on a random clock of the PFD cycle
@@ -356,6 +362,18 @@ task automatic rand_swap();
 
   // Keep a request clear of the apply of a pending swap
   for (int p = 0; p < NumProfiles; p++) if (mask[p] && !rand_bank_ok(p)) return;
+
+  // Write again a shadow bank that an update cut short left partly written
+  for (int p = 0; p < NumProfiles; p++) begin
+    bit known;
+    known = 1'b1;
+    for (int i = 0; i < PdEntries; i++) known &= model.pd_known[!model.pd_sel[p]][p][i];
+    if (!mask[p] || known || model.cal_owns(p) || model.pd_pend[p]) continue;
+    for (int i = 0; i < PdEntries; i++)
+      rand_write(WinPd + ApbAddrW'(4 * (2048 * (!model.pd_sel[p]) + 256 * p + i)),
+                 32'($signed(rnd_range(0, 2 * RandPdAmplitude)) - RandPdAmplitude), 4'hF, "bank");
+    rand_note("shadow banks written again after a cut update");
+  end
   apb_write_err(RegPdSwap, 32'(mask), 4'hF, err);
   if (apb_aborted) return;
   if (err) rand_note("pslverr swap owned");
@@ -436,9 +454,10 @@ task automatic rand_check_flags();
   logic [31:0] value;
   bit [NumFlags-1:0] mask;
   bit quiet;
+  // A commit that sets the configuration flag applies at a clock that the model does not know
+  if (!rand_commit_settled()) return;
   mask = rand_flag_mask();
-  quiet = !model.out_busy(current_cycle) && current_cycle > model.out_busy_end + 16 &&
-      rand_commit_settled();
+  quiet = !model.out_busy(current_cycle) && current_cycle > model.out_busy_end + 16;
   if (current_cycle - rand_flag_snap_cycle >= 30) begin
     rand_read(RegFlags, value);
     if (apb_aborted) return;
@@ -574,21 +593,33 @@ function automatic logic [31:0] rand_cal_word(bit en, bit freeze);
           freeze, en};
 endfunction
 
-// Toggle freeze, outside the closed loop only while the beat is off
+// Toggle freeze, outside the closed loop only while the beat is off. In the closed loop a toggle
+// may meet a pass, its decision or its update.
 task automatic rand_cal_freeze();
-  bit settled;
   if (rand_cal_beat && !rand_cal_loop) return;
-  if (rand_cal_loop) begin
-    rand_cal_wait_settled(3000, settled);
-    if (!settled) return;
-  end
+  if (!rand_cal_idle()) rand_note("cal freeze toggles in a pass end");
   rand_write(RegCalCtrl, {model.cal_ctrl[31:2], !model.cal_ctrl[1], 1'b1}, 4'hF, "cal");
   rand_note(model.cal_ctrl[1] ? "cal freezes" : "cal unfreezes");
 endtask
 
-// Wait until no pass result or engine swap is outstanding, 1 when it came in time. In the
-// closed loop a disable, a freeze toggle or a commit is kept out of an update, whose report clock
-// is bounded only from above, so the model cannot tell whether it was cut short.
+// Move calibration to another profile, at any point of a pass or its update. CAL_PASSES read
+// right after tells the model whether an update that the move cut had reported.
+task automatic rand_cal_retarget();
+  int unsigned candidates[$];
+  int unsigned p;
+  for (int q = 0; q < NumProfiles; q++)
+    if (q != int'(rand_cal_profile) && rand_cal_candidate(q)) candidates.push_back(q);
+  if (candidates.size() == 0) return;
+  p = candidates[rnd()%candidates.size()];
+  if (!rand_cal_idle()) rand_note("cal retargets in a pass end");
+  rand_write(RegCalCtrl, {model.cal_ctrl[31:7], 3'(p), model.cal_ctrl[3:0]}, 4'hF, "cal");
+  rand_cal_passes_read();
+  rand_cal_profile = p;
+  rand_cal_since = current_cycle;
+  rand_note("cal retargets");
+endtask
+
+// No pass result or engine swap is outstanding
 function automatic bit rand_cal_idle();
   if (model.fork_open || !model.sel_settled(rand_cal_profile)) return 1'b0;
   if (model.now_clk <= model.cal_window_end) return 1'b0;
@@ -598,22 +629,13 @@ function automatic bit rand_cal_idle();
   return 1'b1;
 endfunction
 
-task automatic rand_cal_wait_settled(longint unsigned max_clocks, output bit settled);
-  longint unsigned limit;
-  limit = clk_count + max_clocks;
-  while (!rand_cal_idle() && clk_count < limit) @(negedge clk);
-  settled = rand_cal_idle();
-endtask
-
-// Disable and let the engine's last result and swap settle, then compare the banks
-task automatic rand_cal_disable(longint unsigned max_wait = 3000);
+// Disable at any point of a pass or its update, then let the engine's last swap settle and compare
+// the banks. CAL_PASSES read right after tells the model whether a cut update had reported.
+task automatic rand_cal_disable();
   logic [31:0] status;
-  bit settled;
-  if (rand_cal_loop) begin
-    rand_cal_wait_settled(max_wait, settled);
-    if (!settled) return;
-  end
+  if (!rand_cal_idle()) rand_note("cal disables in a pass end");
   rand_write(RegCalCtrl, {model.cal_ctrl[31:1], 1'b0}, 4'hF, "cal");
+  rand_cal_passes_read();
   beat_enable = 1'b0;
   rand_cal_on = 1'b0;
   rand_note("cal disables");
@@ -632,6 +654,8 @@ endtask
 function automatic void rand_note_engine();
   rand_note("engine passes", int'(model.cal_passes_seen));
   rand_note("engine updates", int'(model.cal_updates_seen));
+  rand_note("engine reports cut", int'(model.cal_cuts));
+  rand_note("engine reports left open", int'(model.cal_cuts_open));
 endfunction
 
 // Reset during a transfer, then an access in the first clock after release
@@ -729,9 +753,15 @@ task automatic rand_test_regress();
     else if (pick < 90) begin
       if (!rand_cal_on) rand_cal_enable();
       else if (current_cycle - rand_cal_since > 3000) rand_cal_disable();
-    end else if (pick < 91) begin
-      if (rand_cal_on) rand_cal_freeze();
+    end else if (pick < 92) begin
+      if (rand_cal_on) begin
+        if (rnd() % 2 == 0) rand_cal_retarget();
+        else rand_cal_freeze();
+      end
     end else wait_clk(rnd_range(1, 40));
+
+    // A CAL_PASSES read settles an update that a commit may have cut
+    if (model.cal_cut_open()) rand_cal_passes_read();
 
     if (pfd_count >= next_report) begin
       $display("random: clock %0d, %0d frames, %0d chirps, %0d resets", clk_total,
@@ -746,8 +776,7 @@ task automatic rand_test_regress();
   wait_clk(12);
   rand_arm(1'b0);
   wait_frames_done(200_000);
-  if (rand_cal_on) rand_cal_disable(200_000);
-  if (rand_cal_on) tb_error("the engine did not settle for the disable of the wind down");
+  if (rand_cal_on) rand_cal_disable();
   wait_pfd(20);
   check_flags("random regress end");
   rand_frames_done += model.frame_starts;
@@ -755,6 +784,15 @@ task automatic rand_test_regress();
   rand_note_engine();
   rand_report(target);
 endtask
+
+// What the closed loop must have cut into a pass end
+string rand_cal_cut_kinds[$] = '{
+    "cal retargets",
+    "cal commits in frame",
+    "cal disables in a pass end",
+    "cal freeze toggles in a pass end",
+    "cal retargets in a pass end"
+};
 
 // Print what the run exercised and require every kind it was meant to
 task automatic rand_report(int unsigned target);
@@ -805,6 +843,10 @@ task automatic rand_report(int unsigned target);
   end
   if (rand_cal_loop && rand_seen("engine updates") == 0)
     tb_error("the closed loop ran no engine update");
+  if (rand_cal_loop)
+    foreach (rand_cal_cut_kinds[i])
+      if (rand_seen(rand_cal_cut_kinds[i]) == 0)
+        tb_error($sformatf("the closed loop exercised no %s", rand_cal_cut_kinds[i]));
   if (rand_seen("resets") != RandEpochs - 1)
     tb_error($sformatf("%0d resets, expected %0d", rand_seen("resets"), RandEpochs - 1));
 endtask
@@ -975,4 +1017,112 @@ task automatic rand_test_swap_near_start();
   $display("swap near start: %0d of 24 cases mismatched", mismatched);
   disarm();
   wait_frames_done(200_000);
+endtask
+
+// Clock of the PFD edge that starts cycle c, seen from a falling edge
+function automatic longint rand_edge_clk(longint c);
+  return longint'(clk_count) + longint'((3 - stb_phase) % 3) + 3 * (c - longint'(pfd_count)) + 1;
+endfunction
+
+// Calibration control word of the sweep, K 1 and mu 4
+function automatic logic [31:0] rand_cut_word(bit en, bit freeze, int unsigned p);
+  return {8'd0, 8'd1, 4'd0, 4'd4, 1'b0, 3'(p), 2'b00, freeze, en};
+endfunction
+
+// Hand the model a CAL_PASSES read, which tells whether a cut update had reported
+task automatic rand_cal_passes_read();
+  logic [31:0] value;
+  apb_read(RegCalPasses, value);
+  model.cal_passes_seen_at(int'(value[15:0]));
+endtask
+
+// Write CAL_CTRL so that it completes offset clocks after the output chirp start or ramp end of
+// the chirp after the running one, then let the engine settle and compare the banks
+task automatic rand_cut_trial(string kind, bit at_start, int offset, logic [31:0] word);
+  logic [31:0] status;
+  longint c;
+  longint t;
+  apb_read(RegCalPasses, status);
+  if (!model.lead_running && !model.frame_pending) begin
+    arm(1'b0);
+    sync_edge(0);
+  end
+  @(negedge clk);
+  while (model.chirp == null) @(negedge clk);
+  c = model.chirp.lead_start + model.chirp.length() + LeadD;
+  if (!at_start) c += model.chirp.idle_len + model.chirp.ramp_len;
+  t = rand_edge_clk(c) + offset;
+  while (longint'(clk_count) + longint'(apb_last_clocks) + 1 < t) @(negedge clk);
+  apb_setup_now = 1'b1;
+  apb_write(RegCalCtrl, word);
+  if (longint'(apb_last_clk) != t)
+    tb_error($sformatf("%s write done at clock %0d, aimed at %0d", kind, apb_last_clk, t));
+  rand_cal_passes_read();
+  $display("cal cut sweep: %s %0d clocks after the %s, engine passes %0d, cuts %0d, open %0d",
+           kind, offset, at_start ? "chirp start" : "ramp end", model.cal.status.passes,
+           model.cal_cuts, model.cal_cuts_open);
+
+  // Compare the banks and the status once the engine has settled
+  cal_wait_chirps(2, 20_000);
+  for (int n = 0; n < 3000 && !model.cal_settled(); n++) @(negedge clk);
+  if (model.cal_settled()) rand_note("cut sweep settled checks");
+  apb_read(RegPdStatus, status);
+  cal_check_banks(status);
+  apb_read(RegCalPasses, status);
+  apb_read(RegCalStatus, status);
+endtask
+
+// Calibration control writes around the chirp start and the ramp end of a pass, and around the
+// report clocks, with the closed loop on: enable, freeze and unfreeze, disable and retarget. The
+// model predicts each outcome, or takes the one the design shows where the order is free.
+task automatic rand_test_cal_cut_sweep();
+  int near[$];
+  int report[$];
+  set_watchdog(64'd20_000_000);
+  cal_program(1'b0, 1500, 24);
+  cal_load_banks(0, 0);
+  cal_configure(u_beat.cal_scale(), u_beat.beat_nom(RecipeSlope), 1, 4);
+  cal_start_frame();
+  cal_wait_chirps(3, 20_000);
+  for (int d = -6; d <= 6; d++) near.push_back(d);
+  near.push_back(-30);
+  near.push_back(30);
+  report = '{20, 52, 53, 54, 55, 56, 57, 127, 128, 129, 130, 131, 132, 140, 300, 354, 355, 356,
+             380, 390, 400, 420, 500, 1100};
+
+  // Enable around a chirp start, the case that the regression met
+  foreach (near[i]) begin
+    apb_write(RegCalCtrl, rand_cut_word(1'b0, 1'b0, 0));
+    cal_wait_quiet(20_000);
+    rand_cut_trial("enable", 1'b1, near[i], rand_cut_word(1'b1, 1'b0, 0));
+  end
+
+  // Freeze and unfreeze around the ramp end and the decision
+  foreach (near[i]) rand_cut_trial("freeze", 1'b0, near[i], rand_cut_word(1'b1, 1'b1, 0));
+  foreach (near[i]) rand_cut_trial("unfreeze", 1'b0, near[i], rand_cut_word(1'b1, 1'b0, 0));
+  for (int d = 110; d <= 140; d += 2) begin
+    rand_cut_trial("freeze", 1'b0, d, rand_cut_word(1'b1, 1'b1, 0));
+    rand_cut_trial("unfreeze", 1'b0, d, rand_cut_word(1'b1, 1'b0, 0));
+  end
+
+  // Disable and retarget a learning, a frozen and a discarding engine around its reports
+  for (int mode = 0; mode < 3; mode++) begin
+    apb_write(RegCalMinSamples, (mode == 2) ? 32'hFFFF : 32'd64);
+    foreach (report[i]) begin
+      rand_cut_trial("disable", 1'b0, report[i], rand_cut_word(1'b0, mode == 1, 0));
+      apb_write(RegCalCtrl, rand_cut_word(1'b1, mode == 1, 0));
+      rand_cut_trial("retarget", 1'b0, report[i], rand_cut_word(1'b1, mode == 1, 1));
+      apb_write(RegCalCtrl, rand_cut_word(1'b1, mode == 1, 0));
+    end
+  end
+  apb_write(RegCalMinSamples, 32'd64);
+  $display("cal cut sweep: %0d reports cut, %0d left open and %0d of them settled by the design",
+           model.cal_cuts, model.cal_cuts_open, model.cal_cuts_resolved);
+  $display("cal cut sweep: %0d trials settled for the status checks",
+           rand_seen("cut sweep settled checks"));
+  if (model.cal_cuts == 0 || model.cal_cuts_open == 0 || model.cal_cuts_resolved == 0)
+    tb_error("the sweep did not cut a report, or left no outcome open");
+  disarm();
+  wait_frames_done(2_000_000);
+  beat_enable = 1'b0;
 endtask
