@@ -18,6 +18,5 @@ bind imf_cal imf_cal_props u_cal_props (
     .root_busy   (u_sqrt.busy_q),
     .root_done   (u_sqrt.done_q),
     .root_steps  (u_sqrt.steps_q),
-    .report_timer(report_timer_q),
     .flag_pass_o (flag_pass_o)
 );

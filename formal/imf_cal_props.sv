@@ -24,7 +24,6 @@ module imf_cal_props
     input logic                    root_busy,
     input logic                    root_done,
     input logic [             4:0] root_steps,
-    input logic [             7:0] report_timer,
     input logic                    flag_pass_o
 );
 
@@ -37,7 +36,6 @@ module imf_cal_props
   logic   divide_q;
   logic   root_q;
   logic   decide_q;
-  logic   decide_due_q;
   logic   same_state;
   dwell_t dwell;
   dwell_t dwell_q;
@@ -47,19 +45,17 @@ module imf_cal_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_end_q   <= 1'b0;
-      divide_q     <= 1'b0;
-      root_q       <= 1'b0;
-      decide_q     <= 1'b0;
-      decide_due_q <= 1'b0;
-      dwell_q      <= '0;
+      wait_end_q <= 1'b0;
+      divide_q   <= 1'b0;
+      root_q     <= 1'b0;
+      decide_q   <= 1'b0;
+      dwell_q    <= '0;
     end else begin
-      wait_end_q   <= in_wait_end;
-      divide_q     <= in_divide;
-      root_q       <= in_root;
-      decide_q     <= in_decide;
-      decide_due_q <= report_timer >= 8'(CalDecideReport - 1);
-      dwell_q      <= dwell;
+      wait_end_q <= in_wait_end;
+      divide_q   <= in_divide;
+      root_q     <= in_root;
+      decide_q   <= in_decide;
+      dwell_q    <= dwell;
     end
   end
 
@@ -93,8 +89,8 @@ module imf_cal_props
       !rst_ni || !in_root || (dwell == DwellW'(RootSteps) ? root_done :
       (root_busy && DwellW'(root_steps) + dwell == DwellW'(RootSteps))));
 
-  // The decision waits only for the report clock of a frozen or diverged pass
-  CalDecideDue_A :
-  assert property (@(posedge clk_i) !rst_ni || !(in_decide && decide_q && decide_due_q));
+  // The decision takes one clock
+  CalDecideOnce_A :
+  assert property (@(posedge clk_i) !rst_ni || !(in_decide && decide_q));
 
 endmodule

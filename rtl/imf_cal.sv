@@ -98,6 +98,13 @@ module imf_cal
   logic [ReportTimerW-1:0] report_timer_q;
   logic discard_due;
   logic decide_due;
+  logic hold_report;
+  logic [1:0] hold_result;
+  logic report_q;
+  logic [1:0] report_result_q;
+  logic report_pending;
+  logic [1:0] report_result;
+  logic report_due;
   event_t [EventDelay-1:0] events_q;
   event_t event_in;
   event_t event_out;
@@ -457,6 +464,8 @@ module imf_cal
     pass_conv_d    = pass_conv_q;
     publish        = 1'b0;
     publish_result = CalResNone;
+    hold_report    = 1'b0;
+    hold_result    = CalResNone;
     rms_d          = rms_q;
     mean_d         = mean_q;
     result_d       = result_q;
@@ -494,12 +503,10 @@ module imf_cal
       StDrain: begin
         if (!acc_busy) begin
           if (too_few_q) begin
-            if (discard_due) begin
-              publish        = 1'b1;
-              publish_result = CalResDiscarded;
-              state_d        = StCollect;
-              acc_clear      = 1'b1;
-            end
+            hold_report = 1'b1;
+            hold_result = CalResDiscarded;
+            state_d     = StCollect;
+            acc_clear   = 1'b1;
           end else begin
             div_start = 1'b1;
             state_d   = StDivide;
@@ -522,23 +529,15 @@ module imf_cal
         pass_mean_d = mean_zero_q ? '0 : mean_round_q;
         pass_conv_d = pass_rms_q < cal_cfg_i.conv_thr;
         if (prev_valid_q && ({1'b0, pass_rms_q} > {prev_rms_q, 1'b0})) begin
-          if (decide_due) begin
-            publish        = 1'b1;
-            publish_result = CalResDiverged;
-            div_flag_d     = 1'b1;
-            swap_req_d     = 1'b1;
-            prev_valid_d   = 1'b0;
-            count_stop     = 1'b1;
-            state_d        = StStopped;
-          end
+          hold_report = 1'b1;
+          hold_result = CalResDiverged;
+          count_stop  = 1'b1;
+          state_d     = StStopped;
         end else if (freeze_q) begin
-          if (decide_due) begin
-            publish        = 1'b1;
-            publish_result = CalResNone;
-            prev_valid_d   = 1'b0;
-            state_d        = StCollect;
-            acc_clear      = 1'b1;
-          end
+          hold_report = 1'b1;
+          hold_result = CalResNone;
+          state_d     = StCollect;
+          acc_clear   = 1'b1;
         end else begin
           upd_start  = 1'b1;
           count_stop = 1'b1;
@@ -577,9 +576,26 @@ module imf_cal
       end
     endcase
 
+    // Report a discarded, frozen or diverged pass at its fixed clock
+    report_pending = report_q || hold_report;
+    report_result  = report_q ? report_result_q : hold_result;
+    report_due     = (report_result == CalResDiscarded) ? discard_due : decide_due;
+    if (report_pending && report_due) begin
+      publish        = 1'b1;
+      publish_result = report_result;
+      if (report_result != CalResDiscarded) begin
+        prev_valid_d = 1'b0;
+      end
+      if (report_result == CalResDiverged) begin
+        div_flag_d = 1'b1;
+        swap_req_d = 1'b1;
+      end
+    end
+
     // Leave the pass on disable, retarget or commit
     // A start decided in the same clock is dropped too, because nothing would
-    // watch the update that it begins. A stopped engine stays stopped until disabled.
+    // watch the update that it begins. A stopped engine stays stopped until disabled, unless
+    // its divergence is not yet reported.
     if (!cal_cfg_i.en) begin
       state_d    = StOff;
       div_start  = 1'b0;
@@ -589,7 +605,8 @@ module imf_cal
       swap_req_d = 1'b0;
       publish    = 1'b0;
       div_flag_d = 1'b0;
-    end else if (restart && (state_q != StStopped)) begin
+      hold_report = 1'b0;
+    end else if (restart && ((state_q != StStopped) || report_q)) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
       count_stop   = 1'b0;
@@ -601,6 +618,7 @@ module imf_cal
       prev_valid_d = 1'b0;
       publish      = 1'b0;
       div_flag_d   = 1'b0;
+      hold_report  = 1'b0;
     end
 
     // Report the ended pass in one clock, counts and flags with its results
@@ -635,6 +653,8 @@ module imf_cal
       mean_negative_q <= 1'b0;
       mean_zero_q     <= 1'b0;
       too_few_q       <= 1'b0;
+      report_q        <= 1'b0;
+      report_result_q <= CalResNone;
       result_q        <= CalResNone;
       passes_q        <= '0;
       div_flag_q      <= 1'b0;
@@ -654,11 +674,17 @@ module imf_cal
       conv_flag_q  <= conv_flag_d;
       pass_flag_q  <= pass_flag_d;
       too_few_q    <= (count == '0) || (count < CntW'(cal_cfg_i.min_samples));
+      if (!cal_cfg_i.en || (restart && ((state_q != StStopped) || report_q)) || publish) begin
+        report_q <= 1'b0;
+      end else if (hold_report) begin
+        report_q        <= 1'b1;
+        report_result_q <= hold_result;
+      end
       if (div_start) begin
         mean_negative_q <= slope_sum[SlopeSumW-1];
         mean_zero_q     <= slope_count == '0;
       end
-      if (state_q == StDecide && (publish || upd_start)) begin
+      if (state_q == StDecide) begin
         prev_rms_q <= pass_rms_q;
       end
     end
@@ -683,8 +709,8 @@ module imf_cal
   // Report
   always_comb begin
     status_o            = '0;
-    status_o.busy       = cal_cfg_i.en && (state_q != StStopped);
-    status_o.stopped    = state_q == StStopped;
+    status_o.busy       = cal_cfg_i.en && ((state_q != StStopped) || report_q);
+    status_o.stopped    = (state_q == StStopped) && !report_q;
     status_o.prev_valid = prev_valid_q;
     status_o.result     = result_q;
     status_o.passes     = passes_q;
@@ -715,10 +741,10 @@ module imf_cal
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
   `IMF_ASSERT(SwapWithReport, pd_o.swap_req |-> publish)
   `IMF_ASSERT(DiscardOnTime,
-              publish && (publish_result == CalResDiscarded) |-> report_timer_q == DiscardReport)
-  `IMF_ASSERT(
-      DecisionOnTime,
-      publish && (div_flag_d || (state_q == StDecide && freeze_q)) |-> report_timer_q == DecideReport)
+              hold_report && (hold_result == CalResDiscarded) |-> report_timer_q <= DiscardReport)
+  `IMF_ASSERT(DecisionOnTime,
+              hold_report && (hold_result != CalResDiscarded) |-> report_timer_q <= DecideReport)
+  `IMF_ASSERT(OneReportHeld, hold_report |-> !report_q)
   `IMF_ASSERT(
       ReportTogether,
       ((rms_d != rms_q) || (mean_d != mean_q) || (result_d != result_q) || (div_flag_d || conv_flag_d)) |-> pass_flag_d)
