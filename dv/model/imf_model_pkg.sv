@@ -13,9 +13,11 @@ package imf_model_pkg;
   localparam int CalOutsideApply = 4;
   localparam int MonFlagSlack = 4;
 
-  // Latest engine swap request of an update after the ramp end of its pass, in clocks, the
-  // report bound of the specification. Each bus access to a bank RAM adds one.
-  localparam int CalRequestLatest = 1030;
+  // Latest engine swap request of an update after the ramp end of its pass, in clocks: the
+  // monitor and event delay (27), drain (2), division (49), root (25), decision (1), the update
+  // bound of the specification (900) and the report register (1), inside the specification's
+  // report bound of 1,030. Each bus access to a bank RAM adds one.
+  localparam int CalRequestLatest = MonPipeLat + 2 + 49 + 25 + 1 + 900 + 1;
 
   // Clocks by which the engine model's ramp end and chirp start lie before the clock in which the
   // design's engine sees them
@@ -60,6 +62,7 @@ package imf_model_pkg;
     longint late;
     longint access_base;
     bit optional;
+    bit came;
     longint boundary;
     imf_cal_model_status_t prior;
     bit [NumFlags-1:0] flags_before;
@@ -926,7 +929,14 @@ package imf_model_pkg;
         return;
       end
       if (cal_open_result != CalPassUpdated || n < 0) return;
-      if (request_late(cal_swaps[n]) < t) return;
+      if (request_late(cal_swaps[n]) < t || cal_swaps[n].came) return;
+      if (cal_swaps[n].early >= t) begin
+        cal_cuts++;
+        cal_unreport(cal_open_before, cal_open_flags);
+        cal_swaps.delete(n);
+        cal_forget_shadow(cal_open_profile);
+        return;
+      end
 
       // Leave both outcomes open until a read or the modulus tells them apart
       cal_cuts_open++;
@@ -973,7 +983,17 @@ package imf_model_pkg;
       foreach (cal_swaps[n]) begin
         imf_cal_swap_t req;
         req = cal_swaps[n];
-        if (!req.optional || (fork_open && fork_req.profile == req.profile)) begin
+        if (fork_open && fork_req.profile == req.profile) begin
+          kept.push_back(req);
+          continue;
+        end
+
+        // Before any cut a read narrows the window of an update's report
+        if (!req.optional) begin
+          if (req.passes_after != 0 && req.early < now_clk && !req.came) begin
+            if (seen == (cal.status.passes & 16'hFFFF)) req.came = 1;
+            else if (seen == ((cal.status.passes - 1) & 16'hFFFF)) req.early = now_clk;
+          end
           kept.push_back(req);
           continue;
         end
