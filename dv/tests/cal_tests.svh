@@ -301,6 +301,14 @@ task automatic cal_configure(int scale, longint beat_nom, int unsigned chirps, i
   apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b0, chirps, mu));
 endtask
 
+// Hand the model CAL_PASSES after a disable, which tells it whether an update that the disable
+// may have cut had reported
+task automatic cal_passes_to_model();
+  logic [31:0] count;
+  apb_read(RegCalPasses, count);
+  model.cal_passes_seen_at(int'(count[15:0]));
+endtask
+
 // Report the calibration status
 task automatic cal_status_report(string where, output logic [31:0] status, output int passes);
   logic [31:0] rms;
@@ -316,6 +324,7 @@ task automatic cal_status_report(string where, output logic [31:0] status, outpu
     apb_read(RegCalMean, mean);
     apb_read(RegCalPasses, count_after);
   end while (count_after != count);
+  model.cal_passes_seen_at(int'(count[15:0]));
   passes = int'(count[15:0]);
   $display("  %s: passes %0d, CAL_RMS %0d LSB (%.1f kHz), CAL_MEAN %.3f LSB, status 0x%0h", where,
            passes, rms[17:0], real'(rms[17:0]) * 0.152587890625, real'($signed(mean)) / 256.0,
@@ -910,6 +919,7 @@ task automatic cal_test_abort(bit use_commit);
     wait_frames_done(400_000);
   end else begin
     apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 8, 4));
+    cal_passes_to_model();
     cal_wait_chirps(8, 20_000);
   end
   cal_status_report("after abort", status, passes);
@@ -1234,6 +1244,7 @@ task automatic cal_test_advance();
   cal_wait_sel(0, value[0]);
   cal_status_report("one chirp", status, passes);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_passes_to_model();
   cal_read_active(0, values);
 
   // Sample phase that fits the table best
@@ -1292,9 +1303,11 @@ task automatic cal_test_advance();
   cal_run_recipe(24, 0, u_beat.beat_nom(RecipeSlope), 8, rms_24, mean_end);
   start_24 = cal_capture_rms(0, CalRampStart);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_passes_to_model();
   cal_run_recipe(0, 0, u_beat.beat_nom(RecipeSlope), 8, rms_0, mean_end);
   start_0 = cal_capture_rms(0, CalRampStart);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_passes_to_model();
   $display(
       "ADVANCE ramp cycles 0 to %0d after one update: advance 24 %.1f kHz, advance 0 %.1f kHz rms",
       CalRampStart - 1, start_24 / 1e3, start_0 / 1e3);
@@ -1416,6 +1429,7 @@ task automatic cal_test_beat_nom_mismatch();
   apb_read(RegCalMean, mean_off);
   wait_frames_done(40_000);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_passes_to_model();
   predicted_mean = -4.0 * real'(offset) / 65536.0;
   seen_mean = real'($signed(mean_off) - $signed(mean_nom)) / 256.0;
   $display("  CAL_MEAN nominal %.3f, offset %.3f LSB: change %.3f LSB, predicted %.3f LSB",
@@ -1437,6 +1451,7 @@ task automatic cal_test_beat_nom_mismatch();
   if (abs_real(slope - predicted_slope) > 0.2 * abs_real(predicted_slope))
     tb_error("learned slope error differs from the prediction by more than 20 percent");
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 1));
+  cal_passes_to_model();
   beat_enable = 1'b0;
 endtask
 
@@ -1469,7 +1484,9 @@ task automatic cal_test_freeze_worse();
   while (int'(count[15:0]) < frozen_at && model.out_busy(
       current_cycle
   ));
-  wait_clk(1000);
+
+  // Write the new beat in the idle of the next chirp, whose samples do not use it, so that no
+  // sample in flight meets the write
   apb_write(RegCalBeatNom, 32'(u_beat.beat_nom(RecipeSlope) * 103 / 100));
   apb_write(RegCalCtrl, cal_ctrl_word(1'b1, 1'b0, 2, 2));
   apb_read(RegCalRms, rms_frozen);
@@ -1528,6 +1545,7 @@ task automatic cal_phase_run(int unsigned phase, int force_setting, output real 
   first = cal_chirp_rms.size();
   cal_run_logged(0, CalPhaseChirps, 8, 4, swap_chirps);
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 8, 4));
+  cal_passes_to_model();
   beat_enable = 1'b0;
   cal_report_blocks(tag, first, CalPhaseChirps, swap_chirps);
 

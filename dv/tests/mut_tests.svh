@@ -175,6 +175,7 @@ task automatic mut_test_cal_smooth_wide();
   cal_status_report("one pass", status, passes);
   if (status[5:4] != 2'd1) tb_error($sformatf("pass result %0d, expected updated", status[5:4]));
   apb_write(RegCalCtrl, cal_ctrl_word(1'b0, 1'b0, 1, 15));
+  cal_passes_to_model();
   cal_read_active(0, table_new);
 
   // Smoothing of the old table from the specification, U mirrored about the end nodes
