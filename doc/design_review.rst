@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by working concrete cases through
-it. A second review of the plan added five cases, and integration of the
-units found ten more faults in the specification and the design. Timing
-closure, the calibration engine's own testbench, the proofs and the random
-regression found ten more. Each row gives the failing case, its severity, the
-fix, and the test or run that covers it. Top-level tests are in
-``dv/tests/*.list`` and unit runs in ``dv/unit/``. All of them run under
-``make test``.
+The plan was reviewed before design work by working concrete cases through it.
+A second review of the plan added five cases, and integration of the units
+found ten more faults in the specification and the design. Timing closure, the
+calibration engine's own testbench, the proofs and the random regression found
+ten more, and later work on passes that end early four more. Each row gives
+the failing case, its severity, the fix, and the test or run that covers it.
+Top-level tests are in ``dv/tests/*.list`` and unit runs in ``dv/unit/``. All
+of them run under ``make test``.
 
 Review of the plan
 ------------------
@@ -237,4 +237,39 @@ Found during closure
      - low
      - The decode runs from the address held at the setup clock
      - ``apb_random``, ``make formal`` (``imf_regs_apb``), ``make synth``
+   * - With freeze changes let into the closed loop, ``random_regress`` seed
+       6 showed a modulus one above the model's (126 against 125), and
+       seeds 10 and 24 failed the same way without them. The model counted a
+       chirp that started in the output timeline up to 27 clocks before an
+       enable or a profile change, because its chirp start reached the
+       engine model with the monitor's delay. The design did not count it,
+       as specified, so the model ended the pass one chirp early and
+       predicted another table
+     - medium
+     - The model compares the output-timeline clock of each chirp start with
+       the clock of the last enable, profile change, commit or swap. The
+       design was right
+     - ``cal_cut_sweep``, ``random_regress`` seeds 6, 10 and 24
+   * - A disable, profile change or commit after the K-th ramp end ended a
+       discarded, frozen or diverged pass or not depending on the drain,
+       because its report came at a clock that the specification only
+       bounded, and ``freeze`` was read at the decision
+     - medium
+     - These reports come exactly 55 and 130 clocks after the ramp end, and
+       a pass takes ``freeze`` at its ramp end
+     - ``cal_cut_sweep``, the ``dv/unit/cal`` runs (exact report clocks)
+   * - A ``CAL_CTRL`` write or a commit taking effect in the clock that showed
+       the report of an update or a divergence dropped its swap request, so
+       the report said *updated* or *diverged* and the table did not swap
+     - medium
+     - The request is presented in the clock that decides the report, so
+       both come or neither
+     - ``cal_cut_sweep``, the ``dv/unit/cal`` runs
+   * - The fix for a commit after a divergence was not in the RTL: a commit or
+       a profile change still restarted a stopped engine, which
+       ``cal_random`` seed 3 no longer reached
+     - medium
+     - A restart leaves a stopped engine stopped
+     - ``cal_diverge`` in ``dv/unit/cal`` (a commit and a profile change
+       after each divergence)
 

@@ -511,7 +511,8 @@ When the K-th chirp's ramp has ended and its samples have been binned:
    diverged flag is set, a swap of the profile is requested, which restores
    the table that was active before the last update, and the engine stops
    until ``CAL_CTRL.en`` is cleared and set again. The result is *diverged*.
-#. Otherwise, unless ``CAL_CTRL.freeze`` is set, every node is written to the
+#. Otherwise, unless ``CAL_CTRL.freeze`` was set in the clock in which the
+   ramp of the K-th chirp ended, every node is written to the
    shadow bank as
 
      U[i] = sat18(T[i] - round(G[i] / 2^mu))
@@ -535,8 +536,9 @@ Every pass that reaches step 2 or is discarded is reported in one clock. In
 that clock ``CAL_PASSES`` is incremented, the pass-done flag is set and
 ``CAL_RMS``, ``CAL_MEAN``, the result and the previous-valid bit in
 ``CAL_STATUS`` and the converged and diverged flags take their new values.
-The swap request of a diverged pass or of an update is presented to
-predistortion in that clock too. Fields that a result does not change hold
+The swap request of a diverged pass or of an update is taken by
+predistortion at the clock edge that starts that clock, so ``pend[p]`` is set
+in it too. Fields that a result does not change hold
 their value.
 
 .. list-table::
@@ -575,21 +577,21 @@ their value.
 
 An update that a bus swap of the profile stops before its swap request is
 reported with the result *none* and counts in ``CAL_PASSES``. The report
-shows within these bounds, counted from the clock in which the K-th chirp's
-ramp ends to the first clock that shows it:
+shows at these clocks, counted from the clock in which the K-th chirp's ramp
+ends to the first clock that shows it:
 
 .. list-table::
    :header-rows: 1
 
    * - Result
-     - Report at most
+     - Report
    * - discarded
-     - 55 clocks
+     - exactly 55 clocks
    * - frozen or diverged
-     - 130 clocks
+     - exactly 130 clocks
    * - updated, with its swap request
-     - 1,030 clocks, plus one clock for every bus access to a bank RAM during
-       the update
+     - 355 to 1,030 clocks, plus one clock for every bus access to a bank RAM
+       during the update
 
 An update, from the decision to the swap request, takes at most 900 clocks
 plus one clock for every bus access to a bank RAM during it.
@@ -607,6 +609,57 @@ setting ``en`` changes ``CAL_PASSES``. A stopped engine stays stopped until
 takes its new value in the clock in which a ``CAL_CTRL`` write completes, and
 the stopped bit, the previous-valid bit and ``CAL_PASSES`` take theirs in the
 next clock, so a read that follows the write always shows them.
+
+Passes ended early
+~~~~~~~~~~~~~~~~~~
+
+A pass in progress runs until its report. A disable, a profile change or a
+commit ends it when it takes effect before the clock that shows the report:
+a ``CAL_CTRL`` write in the clock after the edge at which it completes, a
+commit in the clock in which it is applied. A pass that is ended reports
+nothing and requests no swap, and the next count starts as described above.
+One that is not ended keeps its report and its swap, which applies at the
+next lead chirp start, or outside a lead frame within 4 clocks, also when the
+engine no longer owns the profile. The outcome of each request that can meet
+a pass is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Outcome
+   * - disable, profile change or commit up to the clock of the K-th ramp
+       end
+     - the pass ends without a result
+   * - the same after the ramp end of a discarded, frozen or diverged pass
+     - exact: the pass ends without a result when the request takes effect
+       before clock 55 (discarded) or 130 (frozen, diverged) after the ramp
+       end, and is reported with its rollback swap otherwise
+   * - the same before clock 355 after the ramp end of an updating pass
+     - exact: the update ends without a result or swap
+   * - the same from clock 355 to the update's latest report
+     - the order is free: the update may have reported, with its swap, or
+       may end without a result or swap
+   * - the same after the update's latest report
+     - exact: the update is reported and its swap applies
+   * - change of ``freeze``
+     - exact: a pass takes ``freeze`` as it stands in the clock of its K-th
+       ramp end, and a change at any other clock ends nothing
+   * - bus write or swap request of the calibrated profile's tables
+     - refused with PSLVERR while the engine owns the profile, the pass goes
+       on
+   * - write of the calibrated profile's shadow registers
+     - no effect until a commit applies it, which then ends the pass as a
+       commit
+
+An update that ends without a result has written part of the shadow bank, so
+each of its entries holds either its old or its new value. Write the shadow
+bank again before you swap it in by the bus. The engine's next update
+rewrites every entry. Where the order is free, ``CAL_PASSES`` tells the two
+outcomes apart: read right after the request that ended the pass, it shows
+the count with the update's report or the count without it. The testbench's
+model accepts both and follows the one that the design shows.
 
 Idle and return for a valid reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -77,22 +77,30 @@ Targets and checks
        both (the engine's own testbench holds every report and update to the
        bounds of ``interface.rst``).
    * - Random regression
-     - ``random_regress`` keeps disables, freeze changes and commits out of
-       a closed-loop update, because the specification bounds when an update
-       reports but does not fix the clock, so the model cannot tell whether
-       the swap of an interrupted update comes. Directed tests cover those
-       cases (``cal_disable_mid``, ``cal_commit_mid``). While freeze changes
-       were let in once the engine had decided a pass, seed 6 once showed a
-       modulus one above the model's (126 against 125). It did not recur on
-       the final design and was not explained, so the restriction stays. The
-       other limits of its stimulus are listed in ``verification.rst``.
+     - In the closed loop ``random_regress`` lets disables, freeze changes,
+       profile changes and commits meet passes and updates. An idle commit
+       still waits while a pass report is due, because it applies at a
+       clock that the specification leaves open within 6 PFD cycles and the
+       model applies it at once. The model takes a commit applied at the end
+       of a frame at the PFD edge of its apply cycle. The other limits of
+       the stimulus are listed in ``verification.rst``.
    * - Mutants
      - Mutant M42 survives every test and is waived with its reason in
        ``dv/mutants/mutants.tsv``. M29 is proved equivalent.
+   * - Figures after the pass-end change
+     - The report timer and the swap request of ``imf_cal`` changed after the
+       release figures were taken. ``make test`` lists for calibration,
+       coverage tests, mutant tests and the random regression, the engine's
+       unit bench and the ``imf_cal_progress`` proof were run again and
+       pass. ``make coverage``, ``make mutants``, ``make synth``, ``make pnr``
+       and ``make equiv`` were not, so their figures in the README are from
+       before the change.
    * - CI time
      - ``make ci`` took 31 minutes on an otherwise idle machine of 8 cores,
        about the half hour it aims at. On a machine of 2 cores it takes
-       longer, mostly in the coverage runs, and was not timed.
+       longer, mostly in the coverage runs, and was not timed. It was not timed
+       again after four closed-loop regression seeds and ``cal_cut_sweep``
+       were added, which take about 4 minutes of simulation more.
    * - File sizes
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and

@@ -108,10 +108,12 @@ follows the clock that took it, against the lead record there.
 
 A calibration request belongs to the lead cycle whose record is on the inputs
 when it is taken, so it applies at the next slot 0 with ``chirp_start`` after
-that cycle. ``imf_cal`` registers its request one clock after the decision and
-drops it if a ``CAL_CTRL`` write or a commit in that clock disables the engine
-or changes the profile, so a request always names the profile it was decided
-on, while the engine owns it.
+that cycle. ``imf_cal`` presents its request in the clock that decides the
+report, and predistortion takes it at the edge that updates the report
+registers. A ``CAL_CTRL`` write or a commit that disables the engine or
+changes the profile in that clock drops both, so a request always names the
+profile it was decided on, while the engine owns it, and never comes without
+its report.
 
 A swap still pending when the lead frame ends, such as the engine's request
 after the last chirp's ramp, applies in slot 0 of the first lead cycle after
@@ -261,12 +263,14 @@ these steps.
 
 #. Discard the pass if the count is zero or below ``CAL_MIN_SAMPLES``. A
    register compares the count with the minimum in every clock, which is
-   safe because the count no longer changes during the drain.
+   safe because the count no longer changes during the drain. The report
+   waits for clock 55 after the ramp end.
 #. Divide the slope sum by the slope count and the square sum by the count
    at the same time, in two restoring dividers (48 clocks), then take the
    square root digit by digit (24 clocks).
 #. Set the converged flag, or detect divergence, request the rollback swap and
-   stop.
+   stop. A frozen or diverged pass waits for clock 130 after the ramp end,
+   and ``freeze`` is the value that a register took at the ramp end.
 #. Unless frozen, read T from the active bank and G, form
    U = sat18(T - round(G / 2^mu)) in three stages, smooth U over five nodes
    with the weights 1 2 2 2 1 in three more and write T' = floor((sum + 4) / 8)
@@ -289,7 +293,7 @@ With the table RAMs free the update takes 256 clocks plus about 13 clocks of
 pipeline and window. From the clock in which the ramp of the K-th chirp ends in
 the output record to the swap request, the engine then takes 388 clocks: 27 of
 event delay, 16 of drain, 49 of division, 25 of root, 1 of decision, 269 of
-update and 1 to register the request. The drain is the rest of the last
+update and 1 to register the report. The drain is the rest of the last
 ramp sample's way through the twenty stages and the accumulator access. In
 the recipe the next chirp of the lead timeline starts 456 clocks after that
 ramp end, so the swap applies at it.
@@ -303,9 +307,17 @@ Reporting
 The rms, the mean and the converged decision stay in working registers until
 the pass ends. ``CAL_PASSES``, ``CAL_RMS``, ``CAL_MEAN``, the result and the
 previous-valid bit then change in one clock, with the pulses of the
-pass-done, converged and diverged flags: at the count check for a discarded
-pass, at the decision for a diverged or frozen pass, and in the clock that
-requests the swap for an update. An update stopped by a bus swap reports
+pass-done, converged and diverged flags: 55 clocks after the ramp end for a
+discarded pass, 130 clocks after it for a diverged or frozen pass, and in the
+clock after the update's last write. A timer that the K-th ramp end starts
+holds the first two at their clocks, because a ``CAL_CTRL`` write or a commit
+then ends such a pass or leaves it at a clock that software and the
+testbench know. The engine decides such a pass as soon as the drain, the
+division and the root allow, which the assertions ``DiscardOnTime`` and
+``DecisionOnTime`` check against the report clocks, clears the sums and goes
+on counting, and only the report waits in a register. A ``CAL_CTRL`` write or a
+commit that ends the pass before the report drops it, so a diverged engine
+also leaves its stop, and a stopped engine shows stopped from its report on. An update stopped by a bus swap reports
 *none* in the clock it stops. A pass that a ``CAL_CTRL`` write or a commit
 ends reports nothing, even in the clock in which its result was due.
 Assertions in ``imf_cal`` check that these fields change only with the

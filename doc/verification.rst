@@ -110,18 +110,33 @@ At the ramp end that completes a pass it reads the active bank of the model,
 writes the new table to the shadow bank and posts a swap request. The status
 fields and flags 4, 5 and 7 take the pass result at the same time.
 
-The specification bounds the clock of a swap request only loosely, so the model
-posts each request with a window. It opens at the ramp end of the pass and
-closes 1,005 clocks later, plus one clock for every bus access to a bank RAM
-since then. These are the 27 clocks of event delay, 77 of drain, division,
-root and decision, the 900 of the update and one to register the request. At
-each lead chirp start the model applies the requests whose window has closed
+The specification fixes the report of a discarded, frozen or diverged pass at
+55 or 130 clocks after the ramp end, but leaves the report of an update, and
+with it the swap request, anywhere from 355 to 1,030 clocks after it, plus one
+clock for every bus access to a bank RAM since then. The model posts each
+request with a window from 355 to 1,005 clocks, the sum of the event delay, the
+drain, the division, the root, the decision, the update bound and the report
+register, and 130 plus or minus two for a rollback.
+At each lead chirp start the model applies the requests whose window has closed
 and keeps those whose window has not opened. When the window holds the chirp
 start and the chirp is of the requesting profile, the model runs two modulus
 streams from that cycle, one with the swap applied and one without. The first
 modulus that only one stream predicts decides which one the model keeps, and
 engine inputs after that chirp start wait for the decision. Outside a frame a
 request applies 4 clocks after its window closes.
+
+The model takes ``freeze`` with the K-th ramp end, and counts a chirp only when
+its output-timeline start comes after the clock of the last enable, profile
+change, commit or swap of the profile, although the chirp start reaches the
+engine model 27 clocks later with the monitor's delay. When a disable, a
+profile change or a commit ends the engine's pass, the model compares its
+clock with the report clock of the pass. A report due later is undone: the
+status fields and flags 4, 5 and 7 return to their values before it, the swap
+request is dropped and the shadow bank of a cut update is marked unknown. A
+report already due stays. Inside the open window of an update the model keeps
+both outcomes: status reads are not compared, and the first ``CAL_PASSES`` read
+that the test hands it, or the first modulus of a chirp of the profile that
+only one outcome predicts, decides which one it follows.
 
 Reads of ``CAL_STATUS``, ``CAL_RMS``, ``CAL_MEAN`` and ``CAL_PASSES``, flags 4,
 5 and 7 and STATUS bit 6 are compared with the model except from the ramp end
@@ -301,7 +316,7 @@ prove.
 Random regression
 -----------------
 
-``dv/tests/rand.list`` runs ``random_regress`` on seven seeds. A run mixes the
+``dv/tests/rand.list`` runs ``random_regress`` on eleven seeds. A run mixes the
 bus traffic of a working system with long frames of short chirps, and the
 scoreboards compare every output on every PFD cycle with the model, as in the
 other tests. It brings the design up, runs 128 frames, and resets it three
@@ -329,7 +344,7 @@ frame can use is known to the model. The run then draws from:
 * bus swap requests of one or two profiles, and bank writes and reads, mostly
   to the shadow bank,
 * calibration episodes on a random profile, enabled, frozen and released,
-  and disabled,
+  moved to another profile, and disabled,
 * reads over the register map, and accesses that must end with PSLVERR:
   unmapped words, read-only registers, table writes with partial strobes,
   shadow writes while a commit is pending, writes to an active bank and banks
@@ -340,16 +355,20 @@ exact without the modulus to tell when an engine swap applied. An episode
 either runs frozen with the beat on, where the monitor and the engine measure
 and report every pass, or runs without the beat, where every pass is discarded
 and ``freeze`` is toggled at random. The calibrated profile has ``pd_en`` clear
-in both copies. Seeds 6 and 7 run with ``+RAND_CAL_LOOP``, the closed loop: the
+in both copies. Seeds 6 to 10 and 24 run with ``+RAND_CAL_LOOP``, the closed loop: the
 engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
 set, and the model predicts each table it writes and each swap.
 ``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
 ``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
-(``cal_empty`` of the engine bench). In the closed loop a disable or a freeze
-toggle waits until no pass result or engine swap is outstanding, and it is
-skipped when the engine does not settle within 3,000 clocks. No commit is
-written or pending while calibration is on, and the run fails if the model
-saw no engine update.
+(``cal_empty`` of the engine bench). In the closed loop disables, freeze
+toggles, profile changes and commits in frames fall at any point of a pass,
+its report or its update. Each disable and profile change is followed by a
+``CAL_PASSES`` read, which tells the model whether an update that it cut had
+reported, and so does the next step after a commit that left that open. An
+idle commit waits while a pass result or an engine swap is outstanding. The
+run fails if the model saw no engine update, or if the closed loop made no
+profile change, no commit in a frame, and no disable, freeze toggle or profile
+change while a pass result was outstanding.
 
 Some reads are masked by the model. The test checks them against what the
 specification allows:
@@ -396,52 +415,90 @@ calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
      - Chirps
      - Clocks
      - Engine updates
+     - Reports cut
      - Run time
    * - 1
      - 128
-     - 8,981
-     - 6.6 million
+     - 16,753
+     - 11.8 million
      - 0
-     - 37 s
+     - 5
+     - 64 s
    * - 2
      - 128
-     - 15,841
-     - 11.1 million
+     - 14,978
+     - 10.7 million
      - 0
-     - 65 s
+     - 3
+     - 68 s
    * - 3
      - 128
-     - 8,418
-     - 6.4 million
+     - 13,598
+     - 10.0 million
      - 0
-     - 30 s
+     - 4
+     - 64 s
    * - 4
      - 128
-     - 15,191
+     - 14,775
      - 10.8 million
      - 0
-     - 75 s
+     - 7
+     - 53 s
    * - 5
      - 128
-     - 10,797
-     - 8.0 million
+     - 11,175
+     - 8.3 million
      - 0
-     - 43 s
+     - 2
+     - 46 s
    * - 6
      - 128
-     - 8,352
-     - 6.4 million
-     - 19
-     - 74 s
+     - 12,869
+     - 9.5 million
+     - 11
+     - 0
+     - 52 s
    * - 7
      - 128
-     - 10,621
-     - 7.8 million
+     - 11,208
+     - 8.5 million
+     - 10
+     - 0
+     - 47 s
+   * - 8
+     - 128
+     - 18,130
+     - 12.8 million
+     - 12
+     - 0
+     - 52 s
+   * - 9
+     - 128
+     - 15,503
+     - 10.9 million
      - 19
-     - 86 s
+     - 0
+     - 45 s
+   * - 10
+     - 128
+     - 15,657
+     - 11.2 million
+     - 15
+     - 0
+     - 50 s
+   * - 24
+     - 128
+     - 12,287
+     - 9.1 million
+     - 14
+     - 3
+     - 35 s
 
-The figures come from the runner on every top-level list, with two
-simulations at a time.
+The figures come from the runner on the regression seeds alone, with two
+simulations at a time. A report is cut when a disable, profile change or commit
+comes before its clock, and seeds 6 and 24 each left one update open until a
+``CAL_PASSES`` read settled it.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -456,9 +513,9 @@ outcome open, the stimulus stays away:
        commit while a sync waits for its first lead cycle
      - an idle commit applies at a clock that the specification leaves open,
        and the model applies it at once
-   * - Shadow writes, CTRL reads and FLAGS clears wait 48 clocks after a
-       commit write, and stay 10 cycles clear of the end of a frame with a
-       commit pending
+   * - Shadow writes, CTRL reads and FLAGS reads and clears wait 48 clocks
+       after a commit write, and stay 10 cycles clear of the end of a frame
+       with a commit pending
      - the same
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
@@ -471,15 +528,11 @@ outcome open, the stimulus stays away:
      - kept from the time when an empty pass with a minimum of zero updated
        the table. The engine bench now covers that case (``cal_empty``), and
        the restriction has not been lifted here
-   * - In the closed loop, no disable or freeze toggle while a pass result
-       or engine swap is outstanding, and no commit while calibration is on
-     - the specification ends an update that a disable or commit cuts short
-       without a result or swap, but bounds the clock of its report and swap
-       request only from above (1,029 clocks after the ramp end), so the model
-       cannot tell which happened. With freeze toggles let in 129 clocks after
-       a ramp end, once the engine has decided, seed 6 met a modulus mismatch
-       that was not reproduced on the final design and has not been
-       explained, so they stay out as well
+   * - With calibration on, no idle commit while a pass result or engine
+       swap is outstanding
+     - an idle commit applies at a clock that the specification leaves open
+       within 6 PFD cycles, and the model applies it at once, so it cannot
+       place the commit against a report clock
 
 The closed-loop seeds first failed on the modulus after engine updates. The
 model had binned a monitor sample after the ramp end event of its own clock, so
@@ -487,12 +540,19 @@ a sample whose strobe was sampled at the PFD edge after the last ramp cycle
 was left out of the pass that ended there. The specification places that
 sample in the last ramp cycle, and the design bins it, so the model was
 changed. With the sample in the pass, seed 7 next met a commit after a
-divergence, which restarted the design's engine and is now fixed, and seed 6 a
-disable during an update, which the design obeys by writing part of the shadow
-bank and requesting no swap. Both stay out under the closed-loop restriction
-above.
+divergence, which restarted the design's engine, and seed 6 a disable during
+an update, which the design obeys by writing part of the shadow bank and
+requesting no swap. Both were kept out of the stimulus until the
+specification fixed the outcome of a pass that ends early. Letting them in
+then found that the restart of a stopped engine had never been fixed in the
+RTL, which it now is. Seed 6 with freeze toggles and seeds 10 and 24 without
+them met a modulus one off the model's, 126 against 125 on seed 6. The model
+had counted a chirp that started just before an enable or a profile change,
+because the chirp start reached the engine model with the monitor's delay of
+27 clocks, and so ended the pass a chirp early. The design was right, and
+the model now counts by the output-timeline clock of the chirp start.
 
-The regression found three faults, which are now fixed. Each is kept as a
+The regression found four faults, which are now fixed. Each is kept as a
 directed test of ``rand.list``, with its case as it was found. The random
 traffic now covers the windows of ``sync_arm_window``, ``commit_count_lower``
 and ``swap_near_start``:
@@ -529,6 +589,19 @@ and ``swap_near_start``:
        and the requested swap is lost (9 of 24 cases). Requests from the edge
        of L + 2 on wait as specified. A bank write of the profile that completed at the
        second clock of L + 2 was refused as if the swap had not applied.
+   * - ``cal_cut_sweep``
+     - The short profile in closed loop with K 1. ``CAL_CTRL`` enables at each
+       clock from 6 before to 6 after an output chirp start of the profile,
+       and at 30 before and after, where the model once counted the chirp.
+       Freeze and unfreeze writes around the K-th ramp end and from 110 to
+       140 clocks after it. Disables and profile changes of a learning, a
+       frozen and a discarding engine at 24 clocks from 20 to 1,100 after
+       the ramp end, each side of the report clocks 55, 130 and 355. The
+       model predicts every outcome, or takes the one that ``CAL_PASSES``
+       shows inside the open window of an update, and the modulus, the
+       banks and the status are checked after each write. It fails unless
+       reports were cut and outcomes left open and settled. A model one
+       clock off in the chirp start or the discard report clock fails it
 
 Calibration and monitor
 -----------------------
@@ -794,7 +867,9 @@ and ``cal.list`` holds its tests, which ``make test`` runs as
      - Status
    * - ``cal_random`` seeds 1, 2, 3, 5, 6 and 7, ``cal_limits``,
        ``cal_few``, ``cal_empty``, ``cal_diverge``, ``cal_reset``
-     - pass. Seeds 3 and 7 and ``cal_empty`` failed on earlier versions of
+     - pass. They hold every discarded, frozen and diverged report to its exact
+       clock and every update to its window, and ``cal_diverge`` commits and
+       changes the profile of each stopped engine. Seeds 3 and 7 and ``cal_empty`` failed on earlier versions of
        the engine (a commit restarting a stopped engine, samples in flight
        binned across a swap, an empty pass updating the table, an update
        started in the clock of a commit), and ``doc/design_review.rst``

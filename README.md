@@ -114,7 +114,7 @@ Each figure names the make target that measured it on this design.
 | rms RF error, plant with an integrating loop filter | below 100 kHz within 32 chirps, from over 2 MHz | missed: 1,957.9 kHz uncorrected, 1,946.1 kHz at chirp 31 (see `doc/known_issues.rst`) | `test` (`cal_linearity_type2`) |
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
-| Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 7 seeds of 128 random frames each | `test` |
+| Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 11 seeds of 128 random frames each | `test` |
 | Line coverage of `rtl/` | 90% | 98.8% (1,272 of 1,287) | `coverage` |
 | Branch coverage of `rtl/` | 90% | 99.8% (625 of 626) | `coverage` |
 | Cover points | every cover point of `rtl/` and of the test plan | 2 of 2 in `rtl/`, 8 of 8 in the test plan | `coverage` |
