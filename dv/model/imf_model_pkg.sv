@@ -23,6 +23,10 @@ package imf_model_pkg;
   // design's engine sees them
   localparam int CalEventSkew = 1;
 
+  // Clocks around a report clock in which a commit, whose apply clock the model knows only to its
+  // PFD cycle, may come before or after the report
+  localparam int CalCommitSpread = 12;
+
   // Expected values of one lead cycle
   typedef struct {
     longint fcw;
@@ -62,6 +66,7 @@ package imf_model_pkg;
     longint late;
     longint access_base;
     bit optional;
+    bit update;
     bit came;
     longint boundary;
     imf_cal_model_status_t prior;
@@ -273,6 +278,10 @@ package imf_model_pkg;
     imf_cal_model_status_t cal_open_before;
     bit [NumFlags-1:0] cal_open_flags;
     longint cal_count_from;
+    bit cal_status_open;
+    imf_cal_model_status_t cal_status_prior;
+    bit [NumFlags-1:0] cal_status_flags;
+    int unsigned cal_status_after;
     longint unsigned cal_cuts;
     longint unsigned cal_cuts_open;
     longint unsigned cal_cuts_resolved;
@@ -400,6 +409,7 @@ package imf_model_pkg;
       chirp_serial = 0;
       cal_swaps.delete();
       cal_open = 0;
+      cal_status_open = 0;
       cal_count_from = -1;
       cal_cuts = 0;
       cal_cuts_open = 0;
@@ -826,7 +836,7 @@ package imf_model_pkg;
       case (ev.kind)
         CalEvSettings: begin
           ends_pass = (cal.cfg.en && !ev.cfg.en) || (ev.cfg.en && ev.cfg.profile != cal.cfg.profile);
-          if (ends_pass) cal_cut(ev.clk);
+          if (ends_pass) cal_cut(ev.clk, 1'b0);
           if ((ev.cfg.en && !cal.cfg.en) || (ev.cfg.en && ev.cfg.profile != cal.cfg.profile))
             cal_count_from = ev.clk;
           if ((ev.cfg.en && !cal.cfg.en) || ev.cfg.profile != cal.cfg.profile)
@@ -835,7 +845,7 @@ package imf_model_pkg;
         end
         CalEvCommit: begin
           if (cal.cfg.en) begin
-            cal_cut(ev.clk);
+            cal_cut(ev.clk, 1'b1);
             cal_count_from = ev.clk;
           end
           cal_swap_guessed = 0;
@@ -892,9 +902,13 @@ package imf_model_pkg;
             cal_swaps[$].prior = prior;
             cal_swaps[$].flags_before = flags_before;
             cal_swaps[$].passes_after = cal.status.passes;
+            cal_swaps[$].update = 1;
           end else if (pass.swap) begin
             cal_request(p, cal_open_ramp_end + CalDecideReport - 2,
                         cal_open_ramp_end + CalDecideReport + 1);
+            cal_swaps[$].prior = prior;
+            cal_swaps[$].flags_before = flags_before;
+            cal_swaps[$].passes_after = cal.status.passes;
           end
         end
         default: ;
@@ -905,7 +919,7 @@ package imf_model_pkg;
     // shows at a fixed clock after the ramp end is cut when t comes before it, and so is every
     // update reported after t. The report of an update comes at a clock that the specification
     // leaves open, so inside its bounds both outcomes stay open until the design shows one.
-    function void cal_cut(longint t);
+    function void cal_cut(longint t, bit commit);
       longint due;
       int n;
       if (!cal_open) return;
@@ -919,6 +933,22 @@ package imf_model_pkg;
       // Find the request of the pass, if it still waits
       n = -1;
       foreach (cal_swaps[i]) if (cal_swaps[i].profile == cal_open_profile) n = i;
+
+      // A commit near a fixed report clock may come on either side of it
+      if (commit && cal_open_result != CalPassUpdated && t >= due - CalCommitSpread &&
+          t < due + CalCommitSpread) begin
+        cal_cuts_open++;
+        if (n >= 0) begin
+          cal_swaps[n].optional = 1;
+          cal_swaps[n].late = t - longint'(pd_bus_accesses) + cal_swaps[n].access_base;
+        end else begin
+          cal_status_open = 1;
+          cal_status_prior = cal_open_before;
+          cal_status_flags = cal_open_flags;
+          cal_status_after = cal.status.passes;
+        end
+        return;
+      end
       if (t < due) begin
         cal_cuts++;
         if (cal_trace)
@@ -973,13 +1003,27 @@ package imf_model_pkg;
       cal_cuts_resolved++;
       if (cal_trace) $display("CAL_TRACE clk %0d: cut update had not reported", now_clk);
       cal_unreport(req.prior, req.flags_before);
-      cal_forget_shadow(req.profile);
+      if (req.update) cal_forget_shadow(req.profile);
     endfunction
 
     // CAL_PASSES as read from the design tells whether an optional request came. Passes reported
     // after the cut count in both outcomes, so only the report of the cut update is undone.
     function void cal_passes_seen_at(int unsigned seen);
       imf_cal_swap_t kept[$];
+
+      // A report without a swap that a commit may have met
+      if (cal_status_open) begin
+        cal_status_open = 0;
+        cal_cuts_resolved++;
+        if (seen == ((cal.status.passes - 1) & 16'hFFFF)) begin
+          if (cal.status.passes == cal_status_after)
+            cal_unreport(cal_status_prior, cal_status_flags);
+          else cal.status.passes = (cal.status.passes - 1) & 16'hFFFF;
+        end else if (seen != (cal.status.passes & 16'hFFFF)) begin
+          notes.push_back($sformatf("model: CAL_PASSES %0d after a commit at a report, expected %0d or %0d",
+                                    seen, (cal.status.passes - 1) & 16'hFFFF, cal.status.passes));
+        end
+      end
       foreach (cal_swaps[n]) begin
         imf_cal_swap_t req;
         req = cal_swaps[n];
@@ -990,7 +1034,7 @@ package imf_model_pkg;
 
         // Before any cut a read narrows the window of an update's report
         if (!req.optional) begin
-          if (req.passes_after != 0 && req.early < now_clk && !req.came) begin
+          if (req.update && req.early < now_clk && !req.came) begin
             if (seen == (cal.status.passes & 16'hFFFF)) req.came = 1;
             else if (seen == ((cal.status.passes - 1) & 16'hFFFF)) req.early = now_clk;
           end
@@ -1003,7 +1047,7 @@ package imf_model_pkg;
           end else begin
             cal_cuts_resolved++;
             cal.status.passes = (cal.status.passes - 1) & 16'hFFFF;
-            cal_forget_shadow(req.profile);
+            if (req.update) cal_forget_shadow(req.profile);
           end
         end else if (seen == (cal.status.passes & 16'hFFFF)) begin
           cal_cuts_resolved++;
@@ -1026,6 +1070,7 @@ package imf_model_pkg;
 
     // An optional request is still open
     function bit cal_cut_open();
+      if (cal_status_open) return 1;
       foreach (cal_swaps[n]) if (cal_swaps[n].optional) return 1;
       return 0;
     endfunction
