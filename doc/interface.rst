@@ -635,7 +635,10 @@ a pass is:
    * - the same after the ramp end of a discarded, frozen or diverged pass
      - exact: the pass ends without a result when the request takes effect
        before clock 55 (discarded) or 130 (frozen, diverged) after the ramp
-       end, and is reported with its rollback swap otherwise
+       end, and is reported with its rollback swap otherwise. A commit
+       applied at the end of a frame is given only to its PFD cycle (see
+       `Configuration and commit`_), so within 12 clocks of those report
+       clocks the order is free
    * - the same before clock 355 after the ramp end of an updating pass
      - exact: the update ends without a result or swap
    * - the same from clock 355 to the update's latest report

@@ -81,9 +81,11 @@ Targets and checks
        profile changes and commits meet passes and updates. An idle commit
        still waits while a pass report is due, because it applies at a
        clock that the specification leaves open within 6 PFD cycles and the
-       model applies it at once. The model takes a commit applied at the end
-       of a frame at the PFD edge of its apply cycle. The other limits of
-       the stimulus are listed in ``verification.rst``.
+       model applies it at once. A commit applied at the end of a frame is
+       known to the model only to its PFD cycle, so within 12 clocks of a
+       fixed report clock the model takes either outcome and follows the one
+       that ``CAL_PASSES`` shows. The other limits of the stimulus are listed
+       in ``verification.rst``.
    * - Mutants
      - Mutant M42 survives every test and is waived with its reason in
        ``dv/mutants/mutants.tsv``. M29 is proved equivalent.

@@ -133,8 +133,10 @@ profile change or a commit ends the engine's pass, the model compares its
 clock with the report clock of the pass. A report due later is undone: the
 status fields and flags 4, 5 and 7 return to their values before it, the swap
 request is dropped and the shadow bank of a cut update is marked unknown. A
-report already due stays. Inside the open window of an update the model keeps
-both outcomes: status reads are not compared, and the first ``CAL_PASSES`` read
+report already due stays. A commit applied at the end of a frame is known to
+the model only to its PFD cycle, so one that lands within 12 clocks of a fixed
+report clock leaves that report open too. Inside an open window the model
+keeps both outcomes: status reads are not compared, and the first ``CAL_PASSES`` read
 that the test hands it, or the first modulus of a chirp of the profile that
 only one outcome predicts, decides which one it follows.
 
@@ -419,86 +421,86 @@ calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
      - Run time
    * - 1
      - 128
-     - 16,753
-     - 11.8 million
-     - 0
-     - 5
-     - 64 s
-   * - 2
-     - 128
-     - 14,978
-     - 10.7 million
-     - 0
-     - 3
-     - 68 s
-   * - 3
-     - 128
-     - 13,598
-     - 10.0 million
-     - 0
-     - 4
-     - 64 s
-   * - 4
-     - 128
-     - 14,775
-     - 10.8 million
-     - 0
-     - 7
-     - 53 s
-   * - 5
-     - 128
-     - 11,175
-     - 8.3 million
+     - 10,093
+     - 7.8 million
      - 0
      - 2
-     - 46 s
+     - 37 s
+   * - 2
+     - 128
+     - 15,371
+     - 11.0 million
+     - 0
+     - 3
+     - 57 s
+   * - 3
+     - 128
+     - 12,527
+     - 9.1 million
+     - 0
+     - 2
+     - 41 s
+   * - 4
+     - 128
+     - 18,537
+     - 13.0 million
+     - 0
+     - 3
+     - 62 s
+   * - 5
+     - 128
+     - 12,550
+     - 9.2 million
+     - 0
+     - 1
+     - 47 s
    * - 6
      - 128
-     - 12,869
-     - 9.5 million
-     - 11
-     - 0
-     - 52 s
+     - 15,978
+     - 11.4 million
+     - 16
+     - 1
+     - 44 s
    * - 7
      - 128
-     - 11,208
-     - 8.5 million
-     - 10
-     - 0
-     - 47 s
-   * - 8
-     - 128
-     - 18,130
-     - 12.8 million
-     - 12
-     - 0
-     - 52 s
-   * - 9
-     - 128
-     - 15,503
-     - 10.9 million
-     - 19
-     - 0
-     - 45 s
-   * - 10
-     - 128
-     - 15,657
-     - 11.2 million
+     - 13,382
+     - 9.9 million
      - 15
      - 0
-     - 50 s
+     - 44 s
+   * - 8
+     - 128
+     - 16,236
+     - 11.6 million
+     - 10
+     - 0
+     - 55 s
+   * - 9
+     - 128
+     - 15,629
+     - 11.0 million
+     - 23
+     - 0
+     - 54 s
+   * - 10
+     - 128
+     - 12,993
+     - 9.4 million
+     - 14
+     - 0
+     - 42 s
    * - 24
      - 128
      - 12,287
      - 9.1 million
      - 14
      - 3
-     - 35 s
+     - 39 s
 
 The figures come from the runner on the regression seeds alone, with two
 simulations at a time. A report is cut when a disable, profile change or commit
-comes before its clock, and seeds 6 and 24 each left one update open until a
-``CAL_PASSES`` read settled it.
+comes before its clock. Seeds 4, 5 and 24 each left one report open, which a
+``CAL_PASSES`` read settled.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
