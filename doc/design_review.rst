@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by working concrete cases through
-it. A second review of the plan added five cases, and integration of the
-units found ten more faults in the specification and the design. Timing
-closure, the calibration engine's own testbench, the proofs and the random
-regression found ten more. Each row gives the failing case, its severity, the
-fix, and the test or run that covers it. Top-level tests are in
-``dv/tests/*.list`` and unit runs in ``dv/unit/``. All of them run under
-``make test``.
+The plan was reviewed before design work by working concrete cases through it.
+A second review of the plan added five cases, and integration of the units
+found ten more faults in the specification and the design. Timing closure, the
+calibration engine's own testbench, the proofs and the random regression found
+ten more, and later work on passes that end early four more. Each row gives
+the failing case, its severity, the fix, and the test or run that covers it.
+Top-level tests are in ``dv/tests/*.list`` and unit runs in ``dv/unit/``. All
+of them run under ``make test``.
 
 Review of the plan
 ------------------
@@ -237,4 +237,147 @@ Found during closure
      - low
      - The decode runs from the address held at the setup clock
      - ``apb_random``, ``make formal`` (``imf_regs_apb``), ``make synth``
+   * - With freeze changes let into the closed loop, ``random_regress`` seed
+       6 showed a modulus one above the model's (126 against 125), and
+       seeds 10 and 24 failed the same way without them. The model counted a
+       chirp that started in the output timeline up to 27 clocks before an
+       enable or a profile change, because its chirp start reached the
+       engine model with the monitor's delay. The design did not count it,
+       as specified, so the model ended the pass one chirp early and
+       predicted another table
+     - medium
+     - The model compares the output-timeline clock of each chirp start with
+       the clock of the last enable, profile change, commit or swap. The
+       design was right
+     - ``cal_cut_sweep``, ``random_regress`` seeds 6, 10 and 24
+   * - A disable, profile change or commit after the K-th ramp end ended a
+       discarded, frozen or diverged pass or not depending on the drain,
+       because its report came at a clock that the specification only
+       bounded, and ``freeze`` was read at the decision
+     - medium
+     - These reports come exactly 55 and 130 clocks after the ramp end, and
+       a pass takes ``freeze`` at its ramp end
+     - ``cal_cut_sweep``, the ``dv/unit/cal`` runs (exact report clocks)
+   * - A ``CAL_CTRL`` write or a commit taking effect in the clock that showed
+       the report of an update or a divergence dropped its swap request, so
+       the report said *updated* or *diverged* and the table did not swap
+     - medium
+     - The request is presented in the clock that decides the report, so
+       both come or neither
+     - ``cal_cut_sweep``, the ``dv/unit/cal`` runs
+   * - The fix for a commit after a divergence was not in the RTL: a commit or
+       a profile change still restarted a stopped engine, which
+       ``cal_random`` seed 3 no longer reached
+     - medium
+     - A restart leaves a stopped engine stopped
+     - ``cal_diverge`` in ``dv/unit/cal`` (a commit and a profile change
+       after each divergence)
 
+
+Interference block
+------------------
+
+The plan of the interference block was reviewed before design work in the
+same way, and the plan was changed as the first table says. Writing the
+specification and integrating the units found the faults of the second table.
+Tests of the block are in ``dv/ifm/*.list``, ``dv/ifm_joint/`` and the
+``dv/unit/ifm_*`` benches, named here as ``make test`` prints them.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A window of 100 sets at one set per 8 clocks drains while the next
+       window of 10 sets closes, so two drains tick on the same clocks: two
+       reads on the single-port RAM, two sets in full lanes, or the second
+       window ahead of the first. One-set windows after a long window leave
+       more closed windows waiting than the plan kept settings for
+     - high
+     - One chain of drain ticks for every window, one tick every 8 clocks,
+       served in order. A window queue of 4 entries holds the output
+       settings and lengths, and a window that opens while 4 wait is refused
+       with the overrun flag
+     - ``ifm/i1_refusal``, ``unit/ifm_ctrl/ifm_ctrl_queue``,
+       ``ifm/random_dense``
+   * - A long window closed by ``rx_first_i`` 40 clocks after its last set,
+       with all 64 words holding its tail, cannot drain in time for the new
+       window's set 0
+     - medium
+     - The first tick of a window closed by framing is on the
+       ``rx_first_i`` clock itself, so its read frees the word that set 0
+       needs
+     - ``ifm/i2_framing``, ``unit/ifm_ctrl/ifm_ctrl_framing``
+   * - With 64 sets in 64 words, the write of set n + 64 at the first free
+       clock overwrites set n before the read for its output
+     - medium
+     - The oldest word is read on the take or tick clock and the new set is
+       written one clock later, two behind a read. The repair unit holds the
+       word it read
+     - ``ifm/i3_sustained_8``, ``ifm/i3_sustained_12``, the controller's
+       ``WriteAfterRead`` and ``ReadOldestSet`` assertions
+   * - With 8 fraction bits and a floored shift the reference level cannot
+       rise at a shift of 15 and settles about 21% low at 12, giving false
+       flags
+     - medium
+     - The level keeps 23 fraction bits and the threshold product uses it
+       truncated to 8
+     - ``ifm/i4_bootstrap``, ``unit/ifm_detect/detect_bootstrap``,
+       ``ifm/scene_false_alarms``
+   * - The reference update (subtract, variable shift, add and write) does
+       not fit one clock at 2.08 ns
+     - low-medium
+     - Two stages, read at the beat and written within 4 clocks, before the
+       stream's next beat 8 clocks later
+     - ``make synth TOP=imf_ifm_top``, ``unit/ifm_detect/detect_random``
+
+Found while specifying and integrating
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The magnitude of a difference of two 16-bit samples needs 17 bits,
+       so a level with 16 integer bits overflows on a full-scale burst, and
+       an update written with the magnitude shifted by 8 does not match 23
+       fraction bits
+     - high
+     - The level has 17 integer and 23 fraction bits (40), and the update is
+       R + floor((a x 2^23 - R) / 2^shift)
+     - ``ifm/thresholds``, ``unit/ifm_detect/detect_cases``
+   * - A distance encoder reading the flag history lane by lane, over the 8
+       clocks of a set, meets the rewrite of the output set's own slot by
+       set n + 64
+     - medium
+     - The mask reads the history once per output, for all 16 streams, before
+       the slot can be rewritten
+     - ``ifm/i3_sustained_8``, ``unit/ifm_mask/mask_random``
+   * - The first recommended thresholds (floor 64, k = 8.0, shift 6) missed
+       all three scene figures: repair 25.5 dB above the clean floor, 1.7 dB
+       of burst energy removed and 51,568 masked samples while the levels
+       trained from zero
+     - medium
+     - The reset values, which are the recommended settings, are a floor of
+       8,192, k = 4.0 and shift 10
+     - ``ifm/scene_repair``, ``ifm/scene_removal``, ``ifm/scene_false_alarms``
+   * - ``CTRL.ref_clear`` read 1 for one edge after the set 0 take that
+       carried the request
+     - low
+     - The read masks the pending bit with the controller's pulse
+     - ``ifm/ref_clear``
+   * - The specification left open whether a ``ref_clear`` carried by a
+       window with detection off clears the levels
+     - low
+     - It does, so a request is never used up without effect
+     - ``unit/ifm_detect/detect_cases``

@@ -110,18 +110,35 @@ At the ramp end that completes a pass it reads the active bank of the model,
 writes the new table to the shadow bank and posts a swap request. The status
 fields and flags 4, 5 and 7 take the pass result at the same time.
 
-The specification bounds the clock of a swap request only loosely, so the model
-posts each request with a window. It opens at the ramp end of the pass and
-closes 1,005 clocks later, plus one clock for every bus access to a bank RAM
-since then. These are the 27 clocks of event delay, 77 of drain, division,
-root and decision, the 900 of the update and one to register the request. At
-each lead chirp start the model applies the requests whose window has closed
+The specification fixes the report of a discarded, frozen or diverged pass at
+55 or 130 clocks after the ramp end, but leaves the report of an update, and
+with it the swap request, anywhere from 355 to 1,030 clocks after it, plus one
+clock for every bus access to a bank RAM since then. The model posts each
+request with a window from 355 to 1,005 clocks, the sum of the event delay, the
+drain, the division, the root, the decision, the update bound and the report
+register, and 130 plus or minus two for a rollback.
+At each lead chirp start the model applies the requests whose window has closed
 and keeps those whose window has not opened. When the window holds the chirp
 start and the chirp is of the requesting profile, the model runs two modulus
 streams from that cycle, one with the swap applied and one without. The first
 modulus that only one stream predicts decides which one the model keeps, and
 engine inputs after that chirp start wait for the decision. Outside a frame a
 request applies 4 clocks after its window closes.
+
+The model takes ``freeze`` with the K-th ramp end, and counts a chirp only when
+its output-timeline start comes after the clock of the last enable, profile
+change, commit or swap of the profile, although the chirp start reaches the
+engine model 27 clocks later with the monitor's delay. When a disable, a
+profile change or a commit ends the engine's pass, the model compares its
+clock with the report clock of the pass. A report due later is undone: the
+status fields and flags 4, 5 and 7 return to their values before it, the swap
+request is dropped and the shadow bank of a cut update is marked unknown. A
+report already due stays. A commit applied at the end of a frame is known to
+the model only to its PFD cycle, so one that lands within 12 clocks of a fixed
+report clock leaves that report open too. Inside an open window the model
+keeps both outcomes: status reads are not compared, and the first ``CAL_PASSES`` read
+that the test hands it, or the first modulus of a chirp of the profile that
+only one outcome predicts, decides which one it follows.
 
 Reads of ``CAL_STATUS``, ``CAL_RMS``, ``CAL_MEAN`` and ``CAL_PASSES``, flags 4,
 5 and 7 and STATUS bit 6 are compared with the model except from the ramp end
@@ -301,7 +318,7 @@ prove.
 Random regression
 -----------------
 
-``dv/tests/rand.list`` runs ``random_regress`` on seven seeds. A run mixes the
+``dv/tests/rand.list`` runs ``random_regress`` on eleven seeds. A run mixes the
 bus traffic of a working system with long frames of short chirps, and the
 scoreboards compare every output on every PFD cycle with the model, as in the
 other tests. It brings the design up, runs 128 frames, and resets it three
@@ -329,7 +346,7 @@ frame can use is known to the model. The run then draws from:
 * bus swap requests of one or two profiles, and bank writes and reads, mostly
   to the shadow bank,
 * calibration episodes on a random profile, enabled, frozen and released,
-  and disabled,
+  moved to another profile, and disabled,
 * reads over the register map, and accesses that must end with PSLVERR:
   unmapped words, read-only registers, table writes with partial strobes,
   shadow writes while a commit is pending, writes to an active bank and banks
@@ -340,16 +357,20 @@ exact without the modulus to tell when an engine swap applied. An episode
 either runs frozen with the beat on, where the monitor and the engine measure
 and report every pass, or runs without the beat, where every pass is discarded
 and ``freeze`` is toggled at random. The calibrated profile has ``pd_en`` clear
-in both copies. Seeds 6 and 7 run with ``+RAND_CAL_LOOP``, the closed loop: the
+in both copies. Seeds 6 to 10 and 24 run with ``+RAND_CAL_LOOP``, the closed loop: the
 engine learns with the beat on, mostly unfrozen, on a profile with ``pd_en``
 set, and the model predicts each table it writes and each swap.
 ``rand_cal_candidate()`` in ``dv/tests/rand_tests.svh`` chooses the profile.
 ``CAL_MIN_SAMPLES`` stays above 0, where the design updates after an empty pass
-(``cal_empty`` of the engine bench). In the closed loop a disable or a freeze
-toggle waits until no pass result or engine swap is outstanding, and it is
-skipped when the engine does not settle within 3,000 clocks. No commit is
-written or pending while calibration is on, and the run fails if the model
-saw no engine update.
+(``cal_empty`` of the engine bench). In the closed loop disables, freeze
+toggles, profile changes and commits in frames fall at any point of a pass,
+its report or its update. Each disable and profile change is followed by a
+``CAL_PASSES`` read, which tells the model whether an update that it cut had
+reported, and so does the next step after a commit that left that open. An
+idle commit waits while a pass result or an engine swap is outstanding. The
+run fails if the model saw no engine update, or if the closed loop made no
+profile change, no commit in a frame, and no disable, freeze toggle or profile
+change while a pass result was outstanding.
 
 Some reads are masked by the model. The test checks them against what the
 specification allows:
@@ -396,52 +417,90 @@ calibrated profile, and the PD_STATUS, counter, flag and ``irq_o`` checks.
      - Chirps
      - Clocks
      - Engine updates
+     - Reports cut
      - Run time
    * - 1
      - 128
-     - 8,981
-     - 6.6 million
+     - 10,093
+     - 7.8 million
      - 0
+     - 2
      - 37 s
    * - 2
      - 128
-     - 15,841
-     - 11.1 million
+     - 15,371
+     - 11.0 million
      - 0
-     - 65 s
+     - 3
+     - 57 s
    * - 3
      - 128
-     - 8,418
-     - 6.4 million
+     - 12,527
+     - 9.1 million
      - 0
-     - 30 s
+     - 2
+     - 41 s
    * - 4
      - 128
-     - 15,191
-     - 10.8 million
+     - 18,537
+     - 13.0 million
      - 0
-     - 75 s
+     - 3
+     - 62 s
    * - 5
      - 128
-     - 10,797
-     - 8.0 million
+     - 12,550
+     - 9.2 million
      - 0
-     - 43 s
+     - 1
+     - 47 s
    * - 6
      - 128
-     - 8,352
-     - 6.4 million
-     - 19
-     - 74 s
+     - 15,978
+     - 11.4 million
+     - 16
+     - 1
+     - 44 s
    * - 7
      - 128
-     - 10,621
-     - 7.8 million
-     - 19
-     - 86 s
+     - 13,382
+     - 9.9 million
+     - 15
+     - 0
+     - 44 s
+   * - 8
+     - 128
+     - 16,236
+     - 11.6 million
+     - 10
+     - 0
+     - 55 s
+   * - 9
+     - 128
+     - 15,629
+     - 11.0 million
+     - 23
+     - 0
+     - 54 s
+   * - 10
+     - 128
+     - 12,993
+     - 9.4 million
+     - 14
+     - 0
+     - 42 s
+   * - 24
+     - 128
+     - 12,287
+     - 9.1 million
+     - 14
+     - 3
+     - 39 s
 
-The figures come from the runner on every top-level list, with two
-simulations at a time.
+The figures come from the runner on the regression seeds alone, with two
+simulations at a time. A report is cut when a disable, profile change or commit
+comes before its clock. Seeds 4, 5 and 24 each left one report open, which a
+``CAL_PASSES`` read settled.
 
 Where the model cannot follow the design, or the specification leaves the
 outcome open, the stimulus stays away:
@@ -456,9 +515,9 @@ outcome open, the stimulus stays away:
        commit while a sync waits for its first lead cycle
      - an idle commit applies at a clock that the specification leaves open,
        and the model applies it at once
-   * - Shadow writes, CTRL reads and FLAGS clears wait 48 clocks after a
-       commit write, and stay 10 cycles clear of the end of a frame with a
-       commit pending
+   * - Shadow writes, CTRL reads and FLAGS reads and clears wait 48 clocks
+       after a commit write, and stay 10 cycles clear of the end of a frame
+       with a commit pending
      - the same
    * - Pin syncs only with ``sync_src`` 0
      - the bench hands every rising edge of ``sync_i`` to the model as a sync
@@ -471,15 +530,11 @@ outcome open, the stimulus stays away:
      - kept from the time when an empty pass with a minimum of zero updated
        the table. The engine bench now covers that case (``cal_empty``), and
        the restriction has not been lifted here
-   * - In the closed loop, no disable or freeze toggle while a pass result
-       or engine swap is outstanding, and no commit while calibration is on
-     - the specification ends an update that a disable or commit cuts short
-       without a result or swap, but bounds the clock of its report and swap
-       request only from above (1,029 clocks after the ramp end), so the model
-       cannot tell which happened. With freeze toggles let in 129 clocks after
-       a ramp end, once the engine has decided, seed 6 met a modulus mismatch
-       that was not reproduced on the final design and has not been
-       explained, so they stay out as well
+   * - With calibration on, no idle commit while a pass result or engine
+       swap is outstanding
+     - an idle commit applies at a clock that the specification leaves open
+       within 6 PFD cycles, and the model applies it at once, so it cannot
+       place the commit against a report clock
 
 The closed-loop seeds first failed on the modulus after engine updates. The
 model had binned a monitor sample after the ramp end event of its own clock, so
@@ -487,12 +542,19 @@ a sample whose strobe was sampled at the PFD edge after the last ramp cycle
 was left out of the pass that ended there. The specification places that
 sample in the last ramp cycle, and the design bins it, so the model was
 changed. With the sample in the pass, seed 7 next met a commit after a
-divergence, which restarted the design's engine and is now fixed, and seed 6 a
-disable during an update, which the design obeys by writing part of the shadow
-bank and requesting no swap. Both stay out under the closed-loop restriction
-above.
+divergence, which restarted the design's engine, and seed 6 a disable during
+an update, which the design obeys by writing part of the shadow bank and
+requesting no swap. Both were kept out of the stimulus until the
+specification fixed the outcome of a pass that ends early. Letting them in
+then found that the restart of a stopped engine had never been fixed in the
+RTL, which it now is. Seed 6 with freeze toggles and seeds 10 and 24 without
+them met a modulus one off the model's, 126 against 125 on seed 6. The model
+had counted a chirp that started just before an enable or a profile change,
+because the chirp start reached the engine model with the monitor's delay of
+27 clocks, and so ended the pass a chirp early. The design was right, and
+the model now counts by the output-timeline clock of the chirp start.
 
-The regression found three faults, which are now fixed. Each is kept as a
+The regression found four faults, which are now fixed. Each is kept as a
 directed test of ``rand.list``, with its case as it was found. The random
 traffic now covers the windows of ``sync_arm_window``, ``commit_count_lower``
 and ``swap_near_start``:
@@ -529,6 +591,19 @@ and ``swap_near_start``:
        and the requested swap is lost (9 of 24 cases). Requests from the edge
        of L + 2 on wait as specified. A bank write of the profile that completed at the
        second clock of L + 2 was refused as if the swap had not applied.
+   * - ``cal_cut_sweep``
+     - The short profile in closed loop with K 1. ``CAL_CTRL`` enables at each
+       clock from 6 before to 6 after an output chirp start of the profile,
+       and at 30 before and after, where the model once counted the chirp.
+       Freeze and unfreeze writes around the K-th ramp end and from 110 to
+       140 clocks after it. Disables and profile changes of a learning, a
+       frozen and a discarding engine at 24 clocks from 20 to 1,100 after
+       the ramp end, each side of the report clocks 55, 130 and 355. The
+       model predicts every outcome, or takes the one that ``CAL_PASSES``
+       shows inside the open window of an update, and the modulus, the
+       banks and the status are checked after each write. It fails unless
+       reports were cut and outcomes left open and settled. A model one
+       clock off in the chirp start or the discard report clock fails it
 
 Calibration and monitor
 -----------------------
@@ -794,7 +869,9 @@ and ``cal.list`` holds its tests, which ``make test`` runs as
      - Status
    * - ``cal_random`` seeds 1, 2, 3, 5, 6 and 7, ``cal_limits``,
        ``cal_few``, ``cal_empty``, ``cal_diverge``, ``cal_reset``
-     - pass. Seeds 3 and 7 and ``cal_empty`` failed on earlier versions of
+     - pass. They hold every discarded, frozen and diverged report to its exact
+       clock and every update to its window, and ``cal_diverge`` commits and
+       changes the profile of each stopped engine. Seeds 3 and 7 and ``cal_empty`` failed on earlier versions of
        the engine (a commit restarting a stopped engine, samples in flight
        binned across a swap, an empty pass updating the table, an update
        started in the clock of a commit), and ``doc/design_review.rst``
@@ -810,9 +887,10 @@ Coverage
 ``make coverage`` builds the top-level bench in Verilator with line, branch
 and user coverage, runs every test list in ``dv/tests/``, merges the data and
 checks the files below ``rtl/`` against 90 % of lines and branches. Every
-cover point of the RTL and of the test plan must be hit. Points are sorted by
-the type the coverage data gives them: line points, branch points (both arms
-of an ``if`` or a conditional) and user cover points. The rows of ``dv/coverage/exclusions.txt`` are applied
+cover point of the RTL and every covergroup bin of the test plan must be hit.
+Points are sorted by the type the coverage data gives them: line points,
+branch points (both arms of an ``if`` or a conditional), user cover points
+and covergroup bins. The rows of ``dv/coverage/exclusions.txt`` are applied
 first. A test that fails writes no coverage data, so a known issue also hides
 what only it reaches. ``dv/tests/cov.list`` holds directed tests for what the
 other lists miss.
@@ -825,16 +903,16 @@ other lists miss.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.8 % (1,272 of 1,287)
+     - 99.0 % (1,270 of 1,283)
    * - Branches of ``rtl/``
      - 90 %
-     - 99.8 % (625 of 626)
+     - 99.8 % (629 of 630)
    * - Cover points of ``rtl/``
      - every one
      - 2 of 2
-   * - Cover points of the test plan (``dv/tests/``, ``dv/tb/``)
+   * - Covergroup bins of the test plan (``dv/tb/imf_tb_cov.svh``)
      - every one
-     - 8 of 8
+     - 142 of 142
 
 Each exclusion is for code that cannot run once the design is elaborated and
 out of reset. A row excludes every point of the lines it matches, so a
@@ -865,60 +943,80 @@ Some unreachable lines are left in the figures because their text is the
 same as a reachable line's: the default arm's ``bus_done`` in ``imf_pd`` and
 the gain loop of ``inverse_gain`` in ``imf_cordic``.
 
-The test plan's key scenarios are cover properties in
-``dv/tests/cov_tests.svh``, which sample the ports and the model after every
-edge. ``make coverage`` reports them apart from the RTL's and requires each to
-be hit. The tests named here also fail if their
-scenario did not happen.
+The test plan is measured by the covergroups of ``dv/tb/imf_tb_cov.svh``.
+They sample the ports and the model once the bench has handled each edge,
+with plain coverpoints and crosses. The simulator's coverage data holds one
+point per bin, and ``make coverage`` counts them apart from the RTL and
+requires every bin to be hit or excluded by a row of kind ``bin`` in
+``dv/coverage/exclusions.txt``. No bin is excluded. Two bins need a signal
+that no port shows, so the bench reads it inside the design: the engine's
+swap request at the predistortion unit (``u_pd.cal_i.swap_req``) and the
+running table update of the engine (``u_cal.upd_busy``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 10 35
+   :widths: 20 45 35
 
-   * - Scenario
-     - Cover property
-     - Hits
-     - Tests
-   * - A bank swap requested in the chirp-start cycle
-     - ``CoverSwapAtStart_C``
-     - 1
-     - ``pd_swap_start``
-   * - A ramp crossing an integer N within 2 of ``MOD_MIN`` or ``MOD_MAX``
-     - ``CoverCrossNearLimit_C``
-     - 10
-     - ``mod_boundary``
-   * - A sync edge while a frame runs in the lead timeline
-     - ``CoverSyncInFrame_C``
-     - 3
-     - ``sync_midframe``
-   * - Fraction zero with dither off and the modulus equal to N
-     - ``CoverFracZeroPlain_C``
-     - 31203
-     - ``frac_zero`` and 9 more
-   * - A beat vector near the origin
-     - none at the top level
-     - 
-     - ``mon_cases`` of the monitor bench: a beat through the origin with four and eight rejections in a row. The top-level beat model has a fixed amplitude of half full scale
-   * - A commit written while a frame runs
-     - ``CoverCommitInFrame_C``
-     - 8
-     - ``commit_midframe``, ``commit_window``, ``cal_commit_mid``
-   * - ``arm`` and ``commit`` in one write
-     - ``CoverArmWithCommit_C``
-     - 69
-     - ``arm_commit``, ``cov_arm_commit_apply`` and 9 more
-   * - Calibration divergence, CAL_STATUS read back as diverged
-     - ``CoverCalDiverged_C``
-     - 220
-     - ``cal_diverge``
-   * - A discarded pass, CAL_STATUS read back as discarded
-     - ``CoverCalDiscarded_C``
-     - 3
-     - ``cal_los``, ``cov_cal_limits``
-   * - A sync and a commit apply in one clock
-     - ``imf_seq`` cover point of the withheld apply
-     - hit
-     - ``cov_sync_apply``
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_modulus``
+     - every lead cycle, modulus less the integer part of the corrected FCW
+     - offsets -3 to +4, each with dither off and on
+   * - ``cg_chirp``
+     - every lead chirp start
+     - the 8 profiles, up, down and CW ramps, start offset sign crossed
+       with zero and nonzero jitter
+   * - ``cg_frame``
+     - every lead frame start
+     - loops of 1 and of 2 or more
+   * - ``cg_swap``
+     - every bank swap request, from the bus at its completing edge and from
+       the engine at its rising request, against the lead chirp starts up to
+       2 cycles either side
+     - bus and engine, each before, at and after a chirp start
+   * - ``cg_sync``
+     - every sync edge of ``sync_i`` and every trigger write
+     - pin and trigger, each while idle, while armed and waiting, and in a
+       frame
+   * - ``cg_commit``
+     - every write of ``CTRL.commit``
+     - idle or in a frame, each alone and with ``arm``
+   * - ``cg_error``
+     - every PSLVERR, with the cause taken from the model state before the
+       access
+     - unmapped, read-only, commit lock, table strobes, active bank, pending
+       bank, bank owned by the engine, swap of an owned profile
+   * - ``cg_flags``
+     - every change of a sticky flag in the model
+     - each of the 8 flags set and cleared
+   * - ``cg_cal_pass``
+     - every pass that the engine model ends
+     - discarded, frozen, diverged and updated, converged or not
+   * - ``cg_update_stop``
+     - every write that completes while the engine updates a table
+     - disable, freeze, commit, retarget, and a write of the calibrated
+       profile
+   * - ``cg_mon_run``
+     - every run of rejected monitor samples that closes
+     - one sample, 2 to ``max_gap`` - 1, exactly ``max_gap`` and longer
+       (the chirp's measurement ends)
+   * - ``cg_corner``
+     - the corner cases of the requirements
+     - a swap requested in a chirp-start cycle, a ramp crossing an integer N
+       within 2 of ``MOD_MIN`` or ``MOD_MAX``, a sync edge in a frame,
+       fraction zero with dither off and the modulus equal to N, and a beat
+       sample with I and Q inside +/-1,024
+   * - ``cg_reset``
+     - every reset, against the model state it finds
+     - idle, armed, synced, the idle, ramp and return phases, the end of a
+       frame in the output timeline, and a commit waiting at the end of a
+       frame
+
+The tests that aim at a scenario also fail if it did not happen
+(``cov_arm_commit_apply``, ``cov_cal_limits``, ``cov_beat_origin``,
+``cov_engine_swap``). The cover point of ``imf_seq`` for a sync and a commit
+that apply in one clock is hit by ``cov_sync_apply``.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +1061,28 @@ scenario did not happen.
      - ``CAL_CTRL.profile`` changed at 12 points of the first update, with a
        bus swap of the new profile pending: the swap applies at the next
        chirp start and no diverged flag is set
+   * - ``cov_reset_states``
+     - a reset in each state of ``cg_reset``, a sync while disarmed that
+       starts no frame, and a frame after the last reset whose first chirp
+       starts 12 cycles after its sync
+   * - ``cov_beat_origin``
+     - an I offset of half full scale moves the beat circle over the origin
+       while a frozen engine runs the recipe. ``MON_CFG.min_mag`` of 160, 400
+       and 800 gives runs of one, two and four rejected samples, and runs of
+       more than ``max_gap`` (4) that end a chirp's measurement. The test fails
+       without a run of exactly ``max_gap``, a single rejection and an ended
+       chirp, and the monitor and flags are compared with the model
+   * - ``cov_update_stops``
+     - disable, freeze, commit, retarget and a profile write, each written
+       while the engine updates, with no diverged flag after it. Writes to a
+       bank and a swap of the calibrated profile, and a write to a shadow bank
+       with a swap pending, end with PSLVERR
+   * - ``cov_engine_swap``
+     - measures the lag from a ramp end to the engine's swap request, then
+       sets the return of the calibrated profile so that the next chirp start
+       falls 2 and 1 cycles after, at, and 1 and 2 cycles before the request.
+       The test fails unless requests before, at and after a chirp start are
+       seen
 
 The two tests that first failed found faults that are now fixed: a trigger
 write completing on a PFD edge started the frame a cycle early, and the
@@ -972,14 +1092,404 @@ large positive error on a short ramp, which saturates node sums at the
 positive limit and the updated table at the lower limit, and checks every
 node of the new table against the specification.
 
-Two branches of ``imf_cal`` are not reached: a swap of the calibrated profile
+Three paths of ``imf_cal`` are not reached: a swap of the calibrated profile
 while the engine waits for the end of a pass, which no bus request can cause
-once the engine owns the profile, and the abort of an update by a swap
-request of its profile, which ``cov_cal_retarget_update`` aims at but does not
-hit.
+once the engine owns the profile, the abort of an update by a swap request of
+its profile, which ``cov_cal_retarget_update`` aims at but does not hit, and
+the zero mean of a pass that has enough samples but no slope measurement (the
+first arm of the ``mean_zero_q`` select).
 
 ``dv/tests/mut.list`` holds the tests written for mutants that survived the
 first run: ``mut_pd_short_ramp`` (predistortion of a ramp clamped to the
 minimum length, at three advances) and ``mut_cal_smooth_wide`` (an update
 whose neighbour sums leave the 18-bit range, every node checked against the
 smoothing rule).
+
+Interference block
+------------------
+
+The interference block has a testbench of its own in ``dv/ifm/``. It drives
+``imf_ifm_top`` through its ports only and checks every output set, to the
+clock, and every register read against a transaction-level model written from
+the part "Interference block" of the interface specification. The model and
+the tests were written without reading the block's RTL, so where the two
+disagree you decide from the specification which one is fixed.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/ifm/imf_ifm_model_pkg.sv`` holds the class ``imf_ifm_model``. It imports
+only ``imf_ifm_pkg`` and knows nothing of the bench, so another bench can
+step it too. You call ``step()`` once for every rising edge outside reset with
+the sampled APB pins and input pins, and ``reset()`` for every edge in reset.
+The model then holds:
+
+* the queue ``expected`` of output sets, each with its edge (the take or drain
+  tick plus 24), data, mask, first and last marks and summary bits,
+* the response of each bus access in ``bus_done``: PSLVERR, the read data of
+  the registers after the setup edge, and a mask of the bits that must match,
+* the expected ``irq_o`` of the next edge.
+
+Inputs are judged by the take rules in their order: spacing, framing by
+``rx_first_i``, refusal when four windows wait, and dropping of a refused
+window. A window samples every setting and a pending ``ref_clear`` at its set
+0 take, after a write that completes at that edge. Detection runs per taken
+set with the window's settings: the 17-bit difference, the clip test, the
+comparison against ``k`` times R truncated to 8 fraction bits, and the update
+of the 40-bit reference level with an arithmetic shift. The vote and the
+stream flags are kept for every set of the window.
+
+An output set is computed when it is sent: by the take of the set 64 places
+later, or by a drain tick. The model hangs each closed window on the drain
+chain at the later of its close plus 8 (the framing edge for a framing close)
+and the previous window's last tick plus 8. It widens the flags over the
+guards, finds the nearest masked set within the taper length, takes the weight
+from the raised-cosine table (computed with ``$cos`` in double precision and
+rounded half up) and forms y. The counts, the summary and the snapshot follow
+the last set, and the snapshot registers, counters and the two window flags
+change one edge before its output, so they read new in the clock of
+``out_last_o``. A ``cnt_clear`` at that edge leaves the counters at zero.
+
+Some values are not fixed to the clock by the specification, and the model
+marks them as don't-care:
+
+* the clip flag from the take plus 2 to the take plus 17, because it must only
+  read 1 within 18 edges, and a clear in that span leaves it unknown,
+* ``irq_o`` while an enabled flag is unknown,
+* ``REF_LEVEL`` for 32 edges after a take with detection on or a
+  ``ref_clear``. The scoreboard prints how many reads it left unchecked for
+  this reason.
+
+A ``ref_clear`` sets R to zero at set 0 of the window that carries it also
+when that window has ``detect_en`` clear, although the specification also
+says that such a window does not change R. The model and the detection lanes
+read the command as taking precedence, so a request is never used up without
+effect.
+
+Testbench
+~~~~~~~~~
+
+The bench top is ``dv/ifm/imf_ifm_tb.sv`` with ``imf_ifm_tb_bus.svh`` (APB
+driver and access timing check) and ``imf_ifm_tb_io.svh`` (reset, input
+driver, monitor and scoreboard). The file list is ``dv/ifm/ifm.f``. All bench
+inputs change at falling edges, and edges are counted from time zero.
+
+At every rising edge out of reset the monitor:
+
+* fails on a missing output (the model expected one at an earlier edge), on an
+  extra one, and on any difference in data, mask, marks or summary bits,
+* checks that the ``out_*`` ports are zero while ``out_valid_o`` is low,
+* checks that ``pready_o`` is low one edge after each setup and high at the
+  next, and that ``prdata_o`` is zero outside a completing read,
+* compares ``irq_o`` with the model,
+* then hands the sampled pins to the model.
+
+The model also counts the events that directed tests aim at: takes that meet
+a drain tick, framing closes of windows longer than 64 sets, writes that
+complete at a set 0 take, ``cnt_clear`` at a snapshot copy, and flag clears
+that meet a set at their edge. The bench prints these counts at the end of
+each run, and ``i2_framing``, ``settings_timing``, ``cnt_clear`` and
+``flags`` fail when their event did not happen.
+
+In reset every output must be low. The APB driver compares PSLVERR and the
+read data of each transfer with the model. Between sets the driver puts random
+marks and data on the input port, which the block must ignore.
+
+Tests are selected with ``+TEST=<name>``. A run ends with ``TEST <name>
+PASSED`` or ``TEST <name> FAILED (<n> errors)``, and a failed run ends with an
+error so that the simulator exits nonzero. The cycle watchdog fails a test
+after 3,000,000 clocks unless the test sets another bound (``+MAX_CLK=<n>``
+overrides it). ``+IFM_TRACE`` prints the model's windows, outputs and every
+bus transfer.
+
+For the scene tests and for benches that reuse this one, the bench provides
+``apb_write``, ``apb_read``, ``send_set``, ``idle``, ``send_window``,
+``wait_drained``, the output log ``out_log`` and ``check``, and it includes
+``dv/ifm/ifm_scene_tests.svh``, whose ``scene_test`` is tried after the tests
+of ``ifm_tests.svh``.
+
+``make test`` runs the bench through ``--bench ifm=dv/ifm`` of the test
+runner. Its tests are labelled ``ifm/<test>``, and a ``random_init`` test
+starts the module named on the first line of ``ifm.f`` from random state.
+
+Tests
+~~~~~
+
+The list is ``dv/ifm/ifm.list``. Tests marked random_init there start from
+random state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``model_timing``, ``model_refusal``
+     - the model alone, against output clocks worked out by hand: windows of
+       1, 3 and 70 sets, a framing close, a dropped set, and the refusal of
+       60 one-set windows behind a 100-set window
+   * - ``model_detect``, ``model_mask``
+     - the model alone: the reference level and raw flags of one stream over
+       five sets, the vote at J of 4 and 5, guard widening, taper weights,
+       y and the summary, all against hand-worked values
+   * - ``model_regs``, ``model_flags``, ``model_snapshot``
+     - the model alone: reset values, refused writes, strobes, the edge from
+       which a flag reads 1, a clear that meets a set, ``ref_clear``
+       pending, ``STATUS`` around a framing close, the clip flag window, the
+       snapshot edge and ``cnt_clear`` at that edge
+   * - ``smoke``
+     - one window of 100 sets with a burst on every stream, then every
+       register
+   * - ``registers``
+     - reset values, every byte strobe of every writable register, unmapped
+       reads and writes, writes to each read-only register, the range checks
+       on ``THRESH`` and ``MASK``, each refused with nothing changed
+   * - ``set_detect``, ``set_mask``, ``set_taper``, ``set_modes``
+     - every setting at its extremes, one window each: ``floor`` 0 and
+       65,535, ``k`` 0 and 255, ``shift`` 1 and 15, ``clip`` 0, 1, 32,767,
+       32,768 and 65,535, J 1 and 16, both guards 0 and 31, every taper
+       code, ``MAX_MASKED`` 0 and 8,191, and all 16 combinations of the mode
+       bits
+   * - ``bursts``
+     - bursts at a window's first and last sets, and bursts of 100 and 70
+       sets in a 300-set window
+   * - ``short_windows``
+     - windows of 1 to 65 sets at spacings of 8 to 10 clocks with gaps
+   * - ``i1_refusal``
+     - a 100-set window at one set per 8 clocks, then 70 one-set windows
+       every 8 clocks: 60 are refused, and every output edge is also compared
+       with edges worked out by hand
+   * - ``i2_framing``
+     - a 90-set window closed by the next ``rx_first_i`` 8 clocks after its
+       last set, a window closed by ``rx_last_i`` followed 8 clocks later by
+       the next, and a short window closed by framing
+   * - ``i3_sustained_8``, ``i3_sustained_12``
+     - 60 windows of 1 to 150 sets back to back at one set per 8 and per 12
+       clocks, with reads, and no refusal
+   * - ``i4_bootstrap``
+     - the reference level from reset at shifts 1, 12 and 15 over four
+       windows of rising noise, read from ``REF_LEVEL`` after each
+   * - ``thresholds``
+     - differences built from the model's R of each stream so that they fall
+       on ``floor``, on k times R8 and one above, and samples on the clip
+       level and one below, at three settings; the test fails unless some
+       differences land exactly on k times R8
+   * - ``settings_timing``
+     - each of ``MASK``, ``THRESH``, ``CLIP``, ``MAX_MASKED`` and ``CTRL``
+       written with a completion from 2 edges before to 2 edges after a set 0
+       take
+   * - ``ref_clear``
+     - ``ref_clear`` completing from 2 edges before to 2 edges after a set 0
+       take, with ``CTRL`` read right after, and two requests before one
+       window
+   * - ``long_window``
+     - windows of 8,300 and 8,200 sets with one stream masked on every set,
+       so its count saturates at 8,191, with ``MAX_MASKED`` at 8,191
+       (repairable) and 8,190 (unrepairable)
+   * - ``huge_window``
+     - a window of 65,600 sets, whose length saturates at 65,535
+   * - ``input_errors``
+     - sets 1 to 7 clocks after a take with and without marks, sets outside a
+       window, ``rx_first_i`` inside a window, also with ``rx_last_i``, a
+       framing close that makes the fourth waiting window and the refusal
+       that follows, and a refused window with a ``rx_first_i`` while it is
+       dropped
+   * - ``snapshot_edge``
+     - ``WIN_STATUS``, ``CNT_WINDOWS``, ``FLAGS`` and ``WIN_COUNT`` read with
+       the setup two edges before the clock of ``out_last_o`` (old figures)
+       and one edge before it (new figures)
+   * - ``cnt_clear``
+     - ``cnt_clear`` completing from 2 edges before to 2 edges after the
+       snapshot edge
+   * - ``flags``
+     - clears of the window flags around the snapshot edge, the framing
+       flag and each interrupt enable
+   * - ``random``
+     - 40 windows of random length, spacing, marks, noise and bursts, with
+       random settings, writes, clears and reads, on four seeds
+   * - ``random_dense``
+     - 300 windows of mostly 1 to 6 sets at the full rate, so the queue fills
+       and windows are refused, with framing, spacing errors and setting
+       changes; fails unless some window is refused
+   * - ``status_walk``
+     - ``STATUS`` and ``FLAGS`` read every 3 clocks, at each of 8 starting
+       phases, around a long window and one-set windows, with clip events
+       and clears
+   * - ``reset``
+     - reset in mid-window and in mid-drain, and a set and an access in the
+       first clock after reset
+   * - ``throughput``
+     - 1,000 windows at one set per 8 clocks, in runs of one length from 1 to
+       90 sets; prints the sets taken and output, and fails on any loss
+   * - ``latency``
+     - prints the measured take-to-output delay (32 clocks for a one-set
+       window, 536 for sets that leave by the take 64 sets later)
+
+Radar scene and interference figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of the interference block are measured on a radar scene that
+``dv/ifm/imf_ifm_scene_pkg.sv`` computes in double precision and then rounds
+to 16 bits, clipped at the rails. A window of the scene is one chirp's ADC
+window of 256 sets at 40 Msps (one set every 12 clocks). The 16 streams are
+the elements of a uniform linear array at half-wavelength spacing, so every
+plane wave advances its phase by pi x sin(angle) from one stream to the next.
+
+The clean part holds three targets and receiver noise. The interference part
+holds one burst of another FMCW radar whose slope differs from ours. Its beat
+against our chirp sweeps linearly through the IF band while the two chirps are
+within the IF bandwidth of each other, so it is a chirp of tens of sets with
+its own angle of arrival. The two parts are kept apart, so you can send every
+window with and without the burst. Each window is drawn from the thread
+generator seeded with the test seed and the window index, so a window can be
+drawn again at any time and gives the same sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Targets
+     - three, at 0, -3 and -6 dB, together 2,000 LSB rms (-24 dBFS).
+       Frequencies drawn once per seed from 0.04 to 0.36 of the set rate,
+       at least 0.04 apart. Angles drawn from -60 to 60 degrees. A new
+       phase in every window
+   * - Receiver noise
+     - Gaussian, 400 LSB rms, 14 dB below the beat
+   * - IF band
+     - edge at 0.45 of the set rate, flat to 0.36, raised-cosine roll-off
+       between them
+   * - Burst
+     - 24 to 48 sets from band edge to band edge, up or down sweep, centre
+       drawn in the middle half of the window. Peak 20,000 LSB, 20 dB above
+       the beat rms. Own angle and start phase
+
+The noise level is part of the scene's definition. With a quieter receiver the
+targets' own leakage through the zeroed gap sets the range-spectrum floor, so
+that even a mask of exactly the burst's sets stays more than 3 dB above the
+clean window. The tests print that ideal figure as a bound.
+
+How each figure is measured
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``scene_repair`` and ``scene_removal`` send the same windows in three passes,
+each starting with ``CTRL`` = 0x10B (detection, repair and joint vote, with a
+reference clear): clean, interfered, and interfered with ``repair_en`` clear.
+The first 24 windows of each pass train the reference levels and are not
+measured, and the next 16 are. The range-spectrum floor of a window is the
+median, over the 129 non-negative range bins and the 16 streams, of the
+magnitude in dB of a Hann-windowed DFT of the output. Every measured window
+must have its floor within 3 dB of the clean window after repair and at least
+15 dB above it without repair, and the clean windows must carry no mask.
+
+The burst's energy is the energy of the interfered input minus the clean
+input over the sets in which the burst is nonzero. What repair leaves of it is
+the energy of the output minus the clean input passed through the weights
+that the block applied, which the test computes from ``out_mask_o`` and the
+taper of the specification. Every burst must lose at least 20 dB. The test
+also prints the energy of the output minus the output of the clean pass. That
+difference contains the beat zeroed inside the gap, which is only about 17 dB
+below a flat burst, so it cannot reach 20 dB for any repair and is not
+judged.
+
+``scene_false_alarms`` sends 1,000 clean windows of 256 sets after one
+``CTRL`` write of 0x10B and counts every set bit of ``out_mask_o``, from the
+first window on. ``throughput`` in ``dv/ifm/ifm.list`` measures the
+throughput figure. Every test compares each output with the model as well.
+
+Results
+^^^^^^^
+
+``make test`` runs every test below, at the recommended settings (``THRESH``
+= 0x0A102000, the other registers at their reset values, ``CTRL`` = 0x10B).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Repair
+     - within 3 dB, unrepaired at least 15 dB above
+     - worst 1.88 dB (seed 1) and 1.81 dB (seed 2), unrepaired at least
+       19.4 dB and 19.1 dB above
+     - ``scene_repair``
+   * - Burst removal
+     - at least 20 dB
+     - worst burst 32.4 dB and 41.7 dB, all bursts 42.0 dB and 48.9 dB
+     - ``scene_removal``
+   * - False alarms
+     - no masked sample in 1,000 windows
+     - none
+     - ``scene_false_alarms``
+
+A mask of exactly the burst's sets would leave the floor 1.59 dB and 1.77 dB
+above the clean window. On seeds 3 to 6 the repair figure is at most 2.14 dB,
+every burst loses at least 32.6 dB, and no clean window carries a mask. The
+block and the model agreed on every output of every run.
+
+Other settings
+^^^^^^^^^^^^^^
+
+The tests take ``+SCENE_THRESH``, ``+SCENE_MASK``, ``+SCENE_CLIP`` and
+``+SCENE_MAX_MASKED`` (hexadecimal) to study other settings. A run with any of
+them fails on purpose, because its figures are not those of the recommended
+settings. The earlier reset value of ``THRESH`` (0x06200040, floor 64,
+k = 8.0, shift 6) missed all three figures on this scene.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``THRESH`` and ``MASK``
+     - Repair, worst
+     - Removal, worst
+     - False alarms
+   * - 0x06200040, seeds 1 to 6
+     - 25.2 to 25.8 dB
+     - 1.7 to 2.7 dB
+     - 35,040 to 55,408, first 9 to 14 windows
+   * - 0x06102000 (floor 8,192, k = 4.0, shift 6)
+     - 5.0 dB
+     - 24.8 dB
+     - 0
+   * - 0x06102000, ``MASK`` = 0x04060604 (guards of 6)
+     - 1.6 dB
+     - 44.7 dB
+     - 0
+   * - 0x06101000, ``MASK`` = 0x04080804 (floor 4,096, guards of 8)
+     - 1.6 dB
+     - whole bursts masked
+     - 1,472, first window
+   * - 0x06200040 with the targets drawn from 0.04 to 0.12 of the set rate
+     - 1.7 dB
+     - 22.0 dB
+     - 19,472, first 5 windows
+
+Rows without seeds were run on seed 1. With k = 8.0 the detector flags only
+the fast part of each sweep when the targets sit high in the IF band, because
+the beat's own differences are then large, and the unflagged middle of the
+burst pulls the reference level up. With a floor of 64 the reference levels
+start from zero after the clear and train only on differences below the
+floor, which takes about 3,300 sets on this scene. The floor that meets the
+false-alarm target depends on the signal level at the ADC (the scene's beat
+is 2,000 LSB rms), so you may need another floor for another receiver gain.
+
+Joint testbench
+^^^^^^^^^^^^^^^
+
+``dv/ifm_joint/imf_ifm_joint_tb.sv`` runs ``imf_top`` and ``imf_ifm_top`` on
+one clock. It programs profile 0 of the chirp controller over its own APB port
+(idle 64, ramp 1,100, return 16 PFD cycles, ADC window 1,024 cycles from
+cycle 40) for a frame of four chirps, commits it and starts it with a trigger
+write. The ADC sampler follows ``adc_valid_o``: it samples a scene set every
+12 clocks while the window is open and hands each set on one slot later,
+when the next slot shows whether the window has closed, so that the last set
+carries ``rx_last_i``. Every output of the interference block is compared
+with the model, every chirp's window must come out with 256 sets and its first
+and last marks, and the frame must show four chirp starts. Seeds 1, 2 and 3
+(seed 3 from a random start state of ``imf_ifm_top``) pass, with 169, 160 and
+161 masked sets of 1,024.

@@ -39,6 +39,12 @@ module imf_cal
   // their own clock.
   localparam int unsigned EventDelay = MonPipeLat;
   localparam logic [CalRmsW-1:0] RmsMax = '1;
+  // Clocks after the K-th ramp end at which a discarded, frozen or diverged pass is reported, so
+  // that a CAL_CTRL write or a commit ends it or not at a fixed clock. A report shows in the
+  // clock after its decision.
+  localparam int unsigned ReportTimerW = 8;
+  localparam logic [ReportTimerW-1:0] DiscardReport = ReportTimerW'(CalDiscardReport - 1);
+  localparam logic [ReportTimerW-1:0] DecideReport = ReportTimerW'(CalDecideReport - 1);
 
   typedef enum logic [3:0] {
     StOff,
@@ -88,6 +94,17 @@ module imf_cal
   logic armed_q;
   logic last_q;
   logic [CalChirpW-1:0] count_q;
+  logic freeze_q;
+  logic [ReportTimerW-1:0] report_timer_q;
+  logic discard_due;
+  logic decide_due;
+  logic hold_report;
+  logic [1:0] hold_result;
+  logic report_q;
+  logic [1:0] report_result_q;
+  logic report_pending;
+  logic [1:0] report_result;
+  logic report_due;
   event_t [EventDelay-1:0] events_q;
   event_t event_in;
   event_t event_out;
@@ -142,9 +159,7 @@ module imf_cal
   logic signed [PdW-1:0] upd_wr_data;
   logic pend;
   logic pend_q;
-  logic swap_req_q;
   logic swap_req_d;
-  logic swap_req;
 
   // Results of the pass, reported together when it ends
   logic [CalRmsW-1:0] pass_rms_q;
@@ -275,14 +290,8 @@ module imf_cal
       count_q   <= '0;
       events_q  <= '0;
       counted_q <= 1'b0;
-    end else if (!cal_cfg_i.en || restart || count_restart) begin
-      armed_q   <= cal_cfg_i.en;
-      last_q    <= 1'b0;
-      count_q   <= '0;
-      events_q  <= '0;
-      counted_q <= 1'b0;
-    end else if (count_stop) begin
-      armed_q   <= 1'b0;
+    end else if (!cal_cfg_i.en || restart || count_restart || count_stop) begin
+      armed_q   <= cal_cfg_i.en && !count_stop && (state_d != StStopped);
       last_q    <= 1'b0;
       count_q   <= '0;
       events_q  <= '0;
@@ -308,10 +317,26 @@ module imf_cal
     end
   end
 
-  assign event_out  = events_q[EventDelay-1];
+  assign event_out = events_q[EventDelay-1];
+
+  // Take freeze at the K-th ramp end and time the report from there
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_q       <= 1'b0;
+      report_timer_q <= '0;
+    end else if (event_in.last_end) begin
+      freeze_q       <= cal_cfg_i.freeze;
+      report_timer_q <= ReportTimerW'(1);
+    end else if (report_timer_q != '1) begin
+      report_timer_q <= report_timer_q + ReportTimerW'(1);
+    end
+  end
+
+  assign discard_due = report_timer_q >= DiscardReport;
+  assign decide_due  = report_timer_q >= DecideReport;
 
   // Count samples only while the pass collects, so the next pass's idle samples hold no drain
-  assign collecting = (state_q == StCollect) || (state_q == StWaitEnd);
+  assign collecting  = (state_q == StCollect) || (state_q == StWaitEnd);
 
   imf_cal_acc #(
       .SqSumW   (SqSumW),
@@ -439,6 +464,8 @@ module imf_cal
     pass_conv_d    = pass_conv_q;
     publish        = 1'b0;
     publish_result = CalResNone;
+    hold_report    = 1'b0;
+    hold_result    = CalResNone;
     rms_d          = rms_q;
     mean_d         = mean_q;
     result_d       = result_q;
@@ -476,10 +503,10 @@ module imf_cal
       StDrain: begin
         if (!acc_busy) begin
           if (too_few_q) begin
-            publish        = 1'b1;
-            publish_result = CalResDiscarded;
-            state_d        = StCollect;
-            acc_clear      = 1'b1;
+            hold_report = 1'b1;
+            hold_result = CalResDiscarded;
+            state_d     = StCollect;
+            acc_clear   = 1'b1;
           end else begin
             div_start = 1'b1;
             state_d   = StDivide;
@@ -502,19 +529,15 @@ module imf_cal
         pass_mean_d = mean_zero_q ? '0 : mean_round_q;
         pass_conv_d = pass_rms_q < cal_cfg_i.conv_thr;
         if (prev_valid_q && ({1'b0, pass_rms_q} > {prev_rms_q, 1'b0})) begin
-          publish        = 1'b1;
-          publish_result = CalResDiverged;
-          div_flag_d     = 1'b1;
-          swap_req_d     = 1'b1;
-          prev_valid_d   = 1'b0;
-          count_stop     = 1'b1;
-          state_d        = StStopped;
-        end else if (cal_cfg_i.freeze) begin
-          publish        = 1'b1;
-          publish_result = CalResNone;
-          prev_valid_d   = 1'b0;
-          state_d        = StCollect;
-          acc_clear      = 1'b1;
+          hold_report = 1'b1;
+          hold_result = CalResDiverged;
+          count_stop  = 1'b1;
+          state_d     = StStopped;
+        end else if (freeze_q) begin
+          hold_report = 1'b1;
+          hold_result = CalResNone;
+          state_d     = StCollect;
+          acc_clear   = 1'b1;
         end else begin
           upd_start  = 1'b1;
           count_stop = 1'b1;
@@ -553,9 +576,26 @@ module imf_cal
       end
     endcase
 
+    // Report a discarded, frozen or diverged pass at its fixed clock
+    report_pending = report_q || hold_report;
+    report_result  = report_q ? report_result_q : hold_result;
+    report_due     = (report_result == CalResDiscarded) ? discard_due : decide_due;
+    if (report_pending && report_due) begin
+      publish        = 1'b1;
+      publish_result = report_result;
+      if (report_result != CalResDiscarded) begin
+        prev_valid_d = 1'b0;
+      end
+      if (report_result == CalResDiverged) begin
+        div_flag_d = 1'b1;
+        swap_req_d = 1'b1;
+      end
+    end
+
     // Leave the pass on disable, retarget or commit
     // A start decided in the same clock is dropped too, because nothing would
-    // watch the update that it begins.
+    // watch the update that it begins. A stopped engine stays stopped until disabled, unless
+    // its divergence is not yet reported.
     if (!cal_cfg_i.en) begin
       state_d    = StOff;
       div_start  = 1'b0;
@@ -565,9 +605,11 @@ module imf_cal
       swap_req_d = 1'b0;
       publish    = 1'b0;
       div_flag_d = 1'b0;
-    end else if (restart) begin
+      hold_report = 1'b0;
+    end else if (restart && ((state_q != StStopped) || report_q)) begin
       state_d      = StCollect;
       acc_clear    = 1'b1;
+      count_stop   = 1'b0;
       div_start    = 1'b0;
       root_start   = 1'b0;
       upd_start    = 1'b0;
@@ -576,6 +618,7 @@ module imf_cal
       prev_valid_d = 1'b0;
       publish      = 1'b0;
       div_flag_d   = 1'b0;
+      hold_report  = 1'b0;
     end
 
     // Report the ended pass in one clock, counts and flags with its results
@@ -610,9 +653,10 @@ module imf_cal
       mean_negative_q <= 1'b0;
       mean_zero_q     <= 1'b0;
       too_few_q       <= 1'b0;
+      report_q        <= 1'b0;
+      report_result_q <= CalResNone;
       result_q        <= CalResNone;
       passes_q        <= '0;
-      swap_req_q      <= 1'b0;
       div_flag_q      <= 1'b0;
       conv_flag_q     <= 1'b0;
       pass_flag_q     <= 1'b0;
@@ -626,11 +670,16 @@ module imf_cal
       mean_q       <= mean_d;
       result_q     <= result_d;
       passes_q     <= passes_d;
-      swap_req_q   <= swap_req_d;
       div_flag_q   <= div_flag_d;
       conv_flag_q  <= conv_flag_d;
       pass_flag_q  <= pass_flag_d;
       too_few_q    <= (count == '0) || (count < CntW'(cal_cfg_i.min_samples));
+      if (!cal_cfg_i.en || (restart && ((state_q != StStopped) || report_q)) || publish) begin
+        report_q <= 1'b0;
+      end else if (hold_report) begin
+        report_q        <= 1'b1;
+        report_result_q <= hold_result;
+      end
       if (div_start) begin
         mean_negative_q <= slope_sum[SlopeSumW-1];
         mean_zero_q     <= slope_count == '0;
@@ -640,10 +689,6 @@ module imf_cal
       end
     end
   end
-
-  // Drop the registered swap when a CAL_CTRL write or a commit in its clock ends the pass, as
-  // the update's accesses are dropped. The profile then still is the one it was decided on.
-  assign swap_req = swap_req_q && cal_cfg_i.en && !restart;
 
   // Drive predistortion
   always_comb begin
@@ -655,14 +700,17 @@ module imf_cal
     pd_o.wr_req   = upd_wr_req && !upd_abort;
     pd_o.wr_index = upd_wr_index;
     pd_o.wr_data  = upd_wr_data;
-    pd_o.swap_req = swap_req;
+
+    // Request the swap in the clock that decides the report, so that a CAL_CTRL write or a commit
+    // drops both or neither
+    pd_o.swap_req = swap_req_d;
   end
 
   // Report
   always_comb begin
     status_o            = '0;
-    status_o.busy       = cal_cfg_i.en && (state_q != StStopped);
-    status_o.stopped    = state_q == StStopped;
+    status_o.busy       = cal_cfg_i.en && ((state_q != StStopped) || report_q);
+    status_o.stopped    = (state_q == StStopped) && !report_q;
     status_o.prev_valid = prev_valid_q;
     status_o.result     = result_q;
     status_o.passes     = passes_q;
@@ -691,6 +739,12 @@ module imf_cal
   `IMF_ASSERT(UpdateOwnsProfile, upd_busy && !upd_abort |-> pd_o.own)
   `IMF_ASSERT(SwapOnlyWhenOwned, swap_req_d |-> cal_cfg_i.en)
   `IMF_ASSERT(SwapOfDecidedProfile, pd_o.swap_req |-> pd_o.own && (pd_o.profile == profile_q))
+  `IMF_ASSERT(SwapWithReport, pd_o.swap_req |-> publish)
+  `IMF_ASSERT(DiscardOnTime,
+              hold_report && (hold_result == CalResDiscarded) |-> report_timer_q <= DiscardReport)
+  `IMF_ASSERT(DecisionOnTime,
+              hold_report && (hold_result != CalResDiscarded) |-> report_timer_q <= DecideReport)
+  `IMF_ASSERT(OneReportHeld, hold_report |-> !report_q)
   `IMF_ASSERT(
       ReportTogether,
       ((rms_d != rms_q) || (mean_d != mean_q) || (result_d != result_q) || (div_flag_d || conv_flag_d)) |-> pass_flag_d)
