@@ -1493,3 +1493,126 @@ with the model, every chirp's window must come out with 256 sets and its first
 and last marks, and the frame must show four chirp starts. Seeds 1, 2 and 3
 (seed 3 from a random start state of ``imf_ifm_top``) pass, with 169, 160 and
 161 masked sets of 1,024.
+
+Coverage of the interference block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` builds this bench in Verilator as a second build, runs
+every list of ``dv/ifm/`` on it and merges its data apart from the chirp
+controller's. The lines and branches of ``rtl/imf_ifm_*.sv`` are checked
+against 90 %, and every covergroup bin of ``dv/ifm/imf_ifm_tb_cov.svh`` must
+be hit or excluded. The target fails when either block fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result (``make coverage``)
+   * - Lines of ``rtl/imf_ifm_*.sv``
+     - 90 %
+     - 100.0 % (429 of 429)
+   * - Branches of ``rtl/imf_ifm_*.sv``
+     - 90 %
+     - 100.0 % (244 of 244)
+   * - Covergroup bins of ``dv/ifm/imf_ifm_tb_cov.svh``
+     - every one
+     - 182 of 182, 3 more excluded
+
+Four rows of ``dv/coverage/exclusions.txt`` apply to this block. The arms of
+``rw_addr``, ``rw_mask`` and ``rw_reset`` in ``imf_ifm_regs`` run only at
+elaboration (19 lines). The saturation of ``CNT_WINDOWS`` would take over
+2^32 windows, and its row also drops the reachable arm on the same line. The
+three excluded bins are ruled out by the specification: a window with
+neither mode set is never interfered, a MAX_MASKED of 0 makes every
+interfered window unrepairable, and counts that saturate at 8,191 never
+exceed a MAX_MASKED of 8,191. Without any exclusion the figures are 95.8 %
+of lines (429 of 448) and 99.6 % of branches (245 of 246).
+
+The covergroups sample the driver's pins, the output sets that the monitor
+sees, the completed APB transfers and the model, once the bench has handled
+each edge. No group reads a signal inside the design. They use plain
+coverpoints and crosses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_settings``
+     - every window at its set 0, with the settings it keeps
+     - ``floor`` and ``k`` at 0, inside and at the top, ``shift`` 1, inside
+       and 15, ``clip`` 0, inside, 32,767, 32,768 and above, vote J 1, inside
+       and 16, ``MAX_MASKED`` 0, inside and 8,191, detection, repair and a
+       carried ``ref_clear`` off and on, and the two guards at 0, inside and
+       31 crossed
+   * - ``cg_window``
+     - every window at its ``out_last_o``, with the length counted from the
+       output sets
+     - length 1, 2 to 63, exactly 64 and longer, each closed by its last set
+       and by framing. Taper codes 0 to 6, the modes (neither, per-stream,
+       joint, both) and repair off and on, each crossed with a clean and an
+       interfered window. Clean, repairable and unrepairable crossed with
+       ``MAX_MASKED`` at 0, inside and 8,191
+   * - ``cg_burst``
+     - every run of output sets with a nonzero ``out_mask_o``
+     - at the window's start, in the middle, at its end, and across sets 63
+       and 64
+   * - ``cg_vote``
+     - every set taken by a joint window with detection on
+     - 0, 1, 2 to 15 and 16 raw flags, and the count below, equal to and
+       above J
+   * - ``cg_spacing``
+     - every take after set 0, clocks from the previous take
+     - 8, 12 and irregular
+   * - ``cg_drain``
+     - every drain tick
+     - nothing behind the draining window, a closed window waiting, a window
+       being taken, and a take at the same edge or not
+   * - ``cg_queue``, ``cg_status``
+     - every change of the queue depth, and every read of ``STATUS``
+     - depths 0 to 4, and the open and dropping bits as read
+   * - ``cg_refusal``
+     - every refused window
+     - with four windows waiting, and with the open window framed as the
+       fourth
+   * - ``cg_flags``
+     - every change of a sticky flag whose value the model knows
+     - each of the 5 flags set and cleared
+   * - ``cg_error``
+     - every PSLVERR, with each cause that applies
+     - unmapped read and write, read-only, ``shift`` 0, vote 0, vote above 16,
+       taper above 6
+   * - ``cg_write``
+     - every write
+     - no, some and all strobes, each accepted and refused
+   * - ``cg_reset``
+     - every reset after the first, against the state it finds
+     - idle, in a window, in a drain, in a transfer
+
+The tests of ``dv/ifm/ifm.list`` and ``scene.list`` leave two bins, a reset
+during a transfer and a clean window with ``MAX_MASKED`` at 8,191.
+``dv/ifm/cov.list`` adds directed tests for them and for a few bins that only
+the random tests reached. Each test also fails when its stimulus did not
+reach the state it aims at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cov.list``
+     - What it does
+   * - ``cov_corners``
+     - windows with a burst at each pair of guards from 0, 9 and 31, then a
+       clean window at each taper code with ``MAX_MASKED`` at 0 and 8,191.
+       Fails unless all 16 windows open and at least 7 come out clean
+   * - ``cov_framing``
+     - a 64-set and a one-set window closed by framing, then a one-set and a
+       64-set window closed by their last sets. Fails unless exactly two
+       framing events occur and nothing is refused
+   * - ``cov_reset_phases``
+     - a reset in idle, in mid-window, in mid-drain and in the middle of a
+       write, each checked against the model state, and a window after each
+       reset. The cut write must end with an error
