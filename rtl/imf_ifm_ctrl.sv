@@ -2,7 +2,18 @@
 
 module imf_ifm_ctrl
   import imf_ifm_pkg::*;
-(
+#(
+    // Take the package sizes by their own names, so that a proof can shrink
+    // the controller with its body unchanged. They hide the imported ones.
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned DelaySets = imf_ifm_pkg::DelaySets,
+    parameter int unsigned QueueDepth = imf_ifm_pkg::QueueDepth,
+    parameter int unsigned SetPeriod = imf_ifm_pkg::SetPeriod,
+    localparam int unsigned SlotW = $clog2(DelaySets),
+    localparam int unsigned QueueCountW = $clog2(QueueDepth + 1),
+    localparam int unsigned DrainW = $clog2(DelaySets + 1)
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        rx_valid_i,
