@@ -21,7 +21,9 @@ the units stay out of them.
 ``make formal`` runs the proofs side by side, one job per core. On an
 otherwise idle machine of 8 cores it took about 6 minutes, set by
 ``imf_mash_inv`` (354 s). ``imf_regs_apb`` took 50 s and the other five 6 to
-15 s each.
+15 s each. With the four interference proofs added, a run on the same kind of
+machine under a load of about 13 from other work took 7 minutes, again set by
+``imf_mash_inv`` (415 s).
 
 .. list-table::
    :header-rows: 1
@@ -74,6 +76,30 @@ otherwise idle machine of 8 cores it took about 6 minutes, set by
      - k-induction of depth 8, unbounded
      - stage sums and carries, noise term, invariant of unclamped moduli
      - strobe
+   * - ``imf_ifm_order``
+     - ``imf_ifm_ctrl``
+     - k-induction of depth 10, unbounded
+     - takes, output requests at their edge with their marks, every taken
+       set out exactly once in order, RAM word written only after its read,
+       at 4 slots, a queue of 2 and a set period of 4
+     - none
+   * - ``imf_ifm_order_q4``
+     - ``imf_ifm_ctrl``
+     - k-induction of depth 10, unbounded
+     - the same at 8 slots, a queue of 4 and a set period of 8
+     - none
+   * - ``imf_ifm_lanes``
+     - ``imf_ifm_ctrl``
+     - k-induction of depth 10, unbounded
+     - the 16 streams of every taken set issued once, beats 0 to 7 on two
+       lanes, before the next take
+     - none
+   * - ``imf_ifm_apb``
+     - ``imf_ifm_regs``
+     - k-induction of depth 4, unbounded
+     - APB slave: one wait state, ready only in an access, error only with
+       ready, read data zero outside a read, nothing changed by an error
+     - APB requester rules
 
 Commit
 ------
@@ -512,3 +538,241 @@ that property taken out of the copy.
      - ``CalDivideRange_A``
    * - square root runs one step more
      - ``CalRootSteps_A``
+
+Interference block
+------------------
+
+Four proofs cover the controller and the register file of ``imf_ifm_top``,
+after the *Interference block* part of the interface specification and the
+internal timeline in :doc:`ifm`. ``formal/ifm_props.f`` compiles their
+property modules and ``formal/imf_ifm_props_bind.sv`` into the bench of
+``dv/ifm``, so every test of that bench runs them at the full size (64 slots,
+a queue of 4, a set period of 8). In simulation each module also restates a few
+of its properties as SVA sequences (the labels that end in ``_S``), which the
+proofs cannot read.
+
+The controller proofs shrink ``imf_ifm_ctrl`` through its parameters
+``DelaySets``, ``QueueDepth`` and ``SetPeriod``, which default to the package
+values. The harness ``imf_ifm_ctrl_fv`` drives every input freely (valid,
+marks, data and settings) and starts the unit in reset. No other assumption is
+made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 22 22 12
+
+   * - Proof
+     - Unit
+     - Size
+     - Method
+     - Run time
+   * - ``imf_ifm_order``
+     - ``imf_ifm_ctrl``
+     - 4 slots, queue of 2, set period 4
+     - k-induction of depth 10, unbounded
+     - 5 s
+   * - ``imf_ifm_order_q4``
+     - ``imf_ifm_ctrl``
+     - 8 slots, queue of 4, set period 8
+     - k-induction of depth 10, unbounded
+     - 61 s
+   * - ``imf_ifm_lanes``
+     - ``imf_ifm_ctrl``
+     - 4 slots, queue of 2, set period 8
+     - k-induction of depth 10, unbounded
+     - 18 s
+   * - ``imf_ifm_apb``
+     - ``imf_ifm_regs``
+     - full
+     - k-induction of depth 4, unbounded
+     - 2 s
+
+The run times are from ``scripts/run_formal.py`` running these four proofs
+with two jobs on a machine of 8 cores shared with other work. In a full
+``make formal`` on the same machine, under a load of about 13, they took
+37 s, 143 s, 95 s and 14 s.
+
+Take order and delay line
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``imf_ifm_order_props`` holds a model of the input rules written from the
+specification: the spacing of takes, the open and refused window, the window
+length up to one set past the line, and the list of waiting windows, oldest
+first, each with its ticks still owed, whether its set 0 is still in the line
+and its wait after an ``rx_last_i`` close. A window closed by framing joins the
+list in the clock of its close, so it can take a tick there. The drain chain
+ticks the oldest ready window once 8 edges (the set period) have passed since
+the last tick.
+
+The module also follows one taken set, picked freely by the proof and in
+simulation the next set taken while none is followed. It counts the sets
+taken before it that have not yet left and expects the set on ``op_o`` at
+the output that brings that count to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``OrderTake_A``
+     - a set is taken exactly when the rules take it
+   * - ``OrderOverrun_A``, ``OrderFraming_A``
+     - the overrun and framing pulses follow their events by one edge
+   * - ``OrderStatus_A``
+     - ``status_o`` shows the open and refused window and the number of
+       waiting windows
+   * - ``OrderOutput_A``
+     - ``op_o`` is valid one edge after the take of set n + 64 (the line
+       length) or a drain tick and at no other edge, with the next read slot
+       and with the first and last marks of the set that leaves
+   * - ``OrderTagSlot_A``, ``OrderTagFirst_A``, ``OrderTagLast_A``
+     - the followed set leaves after the sets taken before it, from its own
+       slot, with ``first`` exactly for set 0 and ``last`` exactly for the
+       last set of a closed window
+   * - ``OrderTagByTake_A``
+     - the followed set leaves at the take of the set one line length after
+       it in the same window
+   * - ``OrderTagAhead_A``, ``OrderLineFill_A``
+     - the line never holds more sets than it has slots
+   * - ``LineWriteAfterRead_A``
+     - no RAM word is written while its set is still unread
+   * - ``LineReadWritten_A``
+     - every RAM read finds a word written since reset and not yet read
+   * - ``LineReadAtOutput_A``
+     - the RAM is read exactly in the clock of each valid ``op_o``, at its slot
+   * - ``OrderOpenLemma_A`` to ``LineShadowLemma_A``
+     - lemmas that tie the controller's registers, queue entries and RAM
+       pointers to the model, so that the induction closes
+
+The RAM shadow keeps one unread bit per slot, set by a write and cleared by a
+read at the controller's RAM port. Together the properties say that every
+taken set goes out exactly once, in take order, with its marks, at the edge
+that the specification names, and that its word is still in the line when it
+is read. The summary of a window, the ``ahead`` and ``length`` fields of
+``op_o`` and the settings that travel with a window are not checked.
+
+The controller needs a set period of 3 or more. At a period of 2 a take can
+reload the input register while the write of the set before it is still
+held back by a read, and ``LineShadowLemma_A`` fails at once in a bounded
+run. The specification's period is 8.
+
+Lane schedule
+~~~~~~~~~~~~~
+
+``imf_ifm_lanes_props`` keeps the data, the ``first`` mark and the slot of
+the last two takes with their age in edges. It needs the full set period of
+8, because the eight beats of a set fill the whole period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``LanesBeatDue_A``, ``LanesBeatNumber_A``
+     - ``beat_o`` is valid from 2 to 9 edges after a take and at no other
+       edge, with beat 0 to 7 in turn
+   * - ``LanesBeatSamples_A``
+     - beat i carries stream i of that set on lane 0 and stream i + 8 on lane
+       1, so each of the 16 streams goes out exactly once
+   * - ``LanesBeatSet_A``
+     - every beat carries the ``first`` mark and the slot of its set
+   * - ``LanesOneSetAtOnce_A``
+     - the beats of a set end before those of the next take begin
+   * - ``LanesRegisterLemma_A``, ``LanesSpacingLemma_A``
+     - lemmas on the input register, the write pointer and the take spacing
+
+The index, the settings and the reference clear on a beat are not checked.
+
+APB slave
+~~~~~~~~~
+
+``imf_ifm_apb_props`` checks ``imf_ifm_regs`` as ``imf_apb_props`` checks the
+register file of the chirp controller. The register and flag state is read
+from ``rw_q`` and ``flags_q`` of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``IfmFirstClockWaits_A``, ``IfmReadyAtSecond_A``
+     - ``pready_o`` is low in the first access clock and high in the second,
+       so every access has exactly one wait state
+   * - ``IfmReadyInAccess_A``
+     - ``pready_o`` only in an access clock
+   * - ``IfmErrorWithReady_A``
+     - ``pslverr_o`` only with ``pready_o``
+   * - ``IfmDataOnRead_A``
+     - ``prdata_o`` is zero outside a read that completes without error
+   * - ``IfmErrorKeepsRegisters_A``, ``IfmErrorKeepsFlags_A``,
+       ``IfmErrorKeepsRefClear_A``, ``IfmErrorNoCountClear_A``
+     - after a failed access no register changes, no flag is cleared, no
+       ``ref_clear`` request is raised and no counter clear is sent
+   * - ``IfmQuietInReset_A``
+     - no ready or error while reset is held
+
+Assumed, as in the chirp controller's proof: the requester raises
+``penable_i`` only with ``psel_i``, holds the transfer from the setup clock
+to ``pready_o`` and drops ``penable_i`` after it. The status, flag events,
+figures and reference levels are free.
+
+Broken copies of the interference block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs. Each was applied to a copy of the RTL and
+run bounded to 20 clocks at the size of its proof, and each was seen to fail.
+The properties on the followed set agree with ``OrderOutput_A`` in every
+clock, so for the rows marked (a) that property was taken out of the copy,
+and for the rows marked (b) also the delay line properties and the lemmas on
+the line, the pointers and the tag, which otherwise fail first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Change
+     - Fails
+   * - a window closed by ``rx_last_i`` ticks before its wait has passed
+     - ``OrderOutput_A``, ``LineReadWritten_A`` and lemmas
+   * - a pending write goes to the RAM in the clock of a read
+     - ``LineWriteAfterRead_A``, ``LineReadAtOutput_A``
+   * - a new window refused with one waiting window fewer
+     - ``OrderTake_A``
+   * - ``first`` set on the take one set before the line is full
+     - ``OrderOutput_A``
+   * - the last tick of a window recognised one tick late
+     - ``OrderOutput_A``, ``OrderStatus_A``, ``OrderQueueLemma_A``
+   * - ``first`` set on the take one set before the line is full (a)
+     - ``OrderTagFirst_A``
+   * - ``last`` never set (a)
+     - ``OrderTagLast_A``
+   * - the output request of a take names the slot after the oldest (b)
+     - ``OrderTagSlot_A``
+   * - set n leaves only at the take of set n + 5 (b)
+     - ``OrderTagByTake_A``
+   * - framing pulse only for a framing close, not for a set outside a
+       window
+     - ``OrderFraming_A``
+   * - controller built with a set period of 2
+     - ``LineShadowLemma_A``
+   * - each beat after the first carries the samples of the beat before
+     - ``LanesBeatSamples_A``
+   * - beats stop after beat 6
+     - ``LanesBeatDue_A``
+   * - error raised outside a completing access
+     - ``IfmErrorWithReady_A``
+   * - a failed write still applied
+     - ``IfmErrorKeepsRegisters_A``
+   * - read data also returned on a write
+     - ``IfmDataOnRead_A``
+   * - ready raised in the first access clock
+     - ``IfmFirstClockWaits_A``, ``IfmReadyAtSecond_A``
+
+No broken copy was run for ``OrderOverrun_A``, ``OrderTagAhead_A``,
+``OrderLineFill_A``, ``LanesBeatNumber_A``, ``LanesBeatSet_A``,
+``LanesOneSetAtOnce_A``, ``IfmReadyInAccess_A``, ``IfmErrorKeepsFlags_A``,
+``IfmErrorKeepsRefClear_A``, ``IfmErrorNoCountClear_A`` and
+``IfmQuietInReset_A``, so these were not seen to fail.
