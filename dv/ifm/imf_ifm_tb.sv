@@ -137,6 +137,7 @@ module imf_ifm_tb;
   `include "imf_ifm_tb_io.svh"
   `include "ifm_tests.svh"
   `include "ifm_scene_tests.svh"
+  `include "ifm_review_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -202,6 +203,7 @@ module imf_ifm_tb;
     #0.5 reset_dut(4);
     ifm_test(test_name, found);
     if (!found) scene_test(test_name, found);
+    if (!found) review_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
