@@ -78,9 +78,11 @@ that a flop clocked by edge e captures.
    * - u + 16
      - the widened mask of a set taken at u, with its widening of older
        slots, is complete in the flag history (``HistoryDone``)
+   * - u + 8
+     - the mask reads its history for an output at u
    * - u + 9
-     - the mask samples its history for an output at u (``MaskEdge``)
-       and the repair unit captures the word
+     - the mask encodes the distances (``MaskEdge``) and the repair unit
+       captures the word
    * - u + 10
      - ``dist_o`` of the output, one-clock pulse
    * - u + 12
@@ -92,9 +94,10 @@ that a flop clocked by edge e captures.
 
 A window closed by ``rx_last_i`` has its first tick 8 clocks after its last
 take or later, and one closed by framing on an ``rx_first_i`` at least 8
-clocks after its last take. The mask therefore samples the history for any
-tick at least 17 clocks after the last take of its window, after
-``HistoryDone``. For a take at u that sends out set n, the history of sets
+clocks after its last take. The mask therefore reads the history for any
+tick at least 16 clocks after the last take of its window, which is where
+``HistoryDone`` puts the last write. The mask checks this margin at
+elaboration. For a take at u that sends out set n, the history of sets
 up to n + 62 is complete, because set n + 62 was taken 16 clocks or more
 before u.
 

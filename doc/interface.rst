@@ -1161,7 +1161,8 @@ A set with ``rx_valid_i`` high at edge t is judged in this order:
    whole: none of its sets is taken, the overrun flag is set, and the block
    drops every further set without a flag until a set with ``rx_last_i``
    (which ends the refused window) or a set with ``rx_first_i`` (which is
-   judged afresh by these rules). Otherwise the set is taken as set 0 of a new
+   judged afresh by these rules). A refused set that carries ``rx_last_i``
+   too is a refused window of one set, so nothing is dropped after it. Otherwise the set is taken as set 0 of a new
    window, and the window closes at once when ``rx_last_i`` is high too.
 #. When ``rx_first_i`` is low and a window is open, the set is taken, and the
    window closes when ``rx_last_i`` is high.
@@ -1271,7 +1272,8 @@ Window statistics and status
 
 For each window and stream the block counts the sets with M = 1, in 13 bits
 that saturate at 8,191. A window is *interfered* when any count is nonzero and
-*unrepairable* when any count exceeds ``MAX_MASKED``. Both bits go out with
+*unrepairable* when any count exceeds ``MAX_MASKED``. Because the counts
+saturate first, a ``MAX_MASKED`` of 8,191 never makes a window unrepairable. Both bits go out with
 ``out_last_o``.
 
 In the clock in which ``out_last_o`` is high, and not before, the registers
@@ -1352,6 +1354,9 @@ when the access fails, and then nothing changes. An access fails when it:
   ``REF_LEVEL``),
 * writes ``THRESH`` with ``shift`` = 0, or ``MASK`` with a vote J of 0 or
   above 16, or a taper code above 6.
+
+An access phase whose setup phase came before a reset is not answered, and
+the requester starts the access again after the reset.
 
 Writes honour ``pstrb_i`` byte by byte, and the range check applies to the
 register value that the write would leave. A write with ``pstrb_i`` = 0 to a
