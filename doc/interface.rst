@@ -1272,9 +1272,9 @@ Window statistics and status
 
 For each window and stream the block counts the sets with M = 1, in 13 bits
 that saturate at 8,191. A window is *interfered* when any count is nonzero and
-*unrepairable* when any count exceeds ``MAX_MASKED``. Because the counts
-saturate first, a ``MAX_MASKED`` of 8,191 never makes a window unrepairable. Both bits go out with
-``out_last_o``.
+*unrepairable* when any count exceeds ``MAX_MASKED``. Both bits go out with
+``out_last_o``. Because the counts saturate first, a ``MAX_MASKED`` of 8,191
+never makes a window unrepairable.
 
 In the clock in which ``out_last_o`` is high, and not before, the registers
 below already hold the window's figures:
