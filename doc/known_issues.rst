@@ -122,14 +122,3 @@ Targets and checks
        window counters, which would take over 4 billion windows. Line and
        branch coverage is measured on the chirp controller's bench only, so
        the interference block has no coverage figure.
-   * - Interference block specification
-     - Three points of the interface specification are open to more than
-       one reading, and the design and the model agree on the reading given
-       here. A refused ``rx_first_i`` set that also carries ``rx_last_i`` is
-       taken to end its refused window, so ``STATUS`` does not show a refused
-       window and the next set without ``rx_first_i`` sets the framing flag.
-       An APB access whose setup phase falls before a reset and whose access
-       phase falls after it is never answered, so a requester that is not
-       reset with the block waits for ``pready_o`` forever. A window count
-       saturates at 8,191 before it is compared with ``MAX_MASKED``, so with
-       ``MAX_MASKED`` at 8,191 no window is ever unrepairable.
