@@ -223,6 +223,8 @@ module imf_regs
   logic           [      NumRw-1:0][ ApbDataW-1:0]               rw_q;
   logic           [      NumRw-1:0][ ApbDataW-1:0]               rw_d;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_shadow_q;
+  logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_shadow_d;
+  logic           [   ApbDataW-1:0]                              prof_word;
   logic           [NumProfiles-1:0][ProfWords-1:0][ApbDataW-1:0] prof_active_q;
   imf_frame_cfg_t                                                frame_cfg_shadow;
   logic                                                          park_load_q;
@@ -398,16 +400,29 @@ module imf_regs
     end
   end
 
-  // Write the shadow profiles and copy them at commit
+  // Write the shadow profiles
+  // Each word passes through the constant mask of its defined fields in every
+  // clock, so the reserved bits are zero at the flop input and synthesis can
+  // remove them. A mask picked by the decoded word would hide that.
+  always_comb begin
+    for (int p = 0; p < NumProfiles; p++) begin
+      for (int w = 0; w < ProfWords; w++) begin
+        prof_word = prof_shadow_q[p][w];
+        if (prof_write && (dec_prof == ProfileW'(p)) && (dec_prof_word == ProfWordW'(w))) begin
+          prof_word = merge(prof_word, pwdata_i, pstrb_i, AllOnes);
+        end
+        prof_shadow_d[p][w] = prof_word & prof_mask(ProfWordW'(w));
+      end
+    end
+  end
+
+  // Hold the shadow profiles and copy them at commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prof_shadow_q <= '0;
       prof_active_q <= '0;
     end else begin
-      if (prof_write) begin
-        prof_shadow_q[dec_prof][dec_prof_word] <= merge(
-            prof_shadow_q[dec_prof][dec_prof_word], pwdata_i, pstrb_i, prof_mask(dec_prof_word));
-      end
+      prof_shadow_q <= prof_shadow_d;
       if (commit_apply_i) begin
         prof_active_q <= prof_shadow_q;
       end
