@@ -34,9 +34,17 @@ Structure
      - the synchronizer, a chain of ``Stages`` flops reset to zero
 
 Profiles and plain registers are flops. Each profile is kept as its eight bus
-words with the unimplemented bits held at zero, and ``prof_o`` is unpacked
-from the active words by wiring alone. A read of the ``ACTIVE`` window returns
-the active words.
+words, and ``prof_o`` is unpacked from the active words by wiring alone. A
+read of the ``ACTIVE`` window returns the active words.
+
+Every shadow profile word passes through the constant mask of its defined
+fields in every clock, whether it is written or not. The reserved bits of
+``START`` (bit 31), ``RETURN`` (bits 31:16) and ``TX`` (bits 31:17) are
+therefore zero at their flop inputs, as are the active bits copied from them,
+and synthesis removes both. The plain registers are written under a constant
+mask of their own. Note that a mask selected by the decoded word number hides
+these constants from synthesis, which then keeps 298 of the reserved bits as
+flops.
 
 Bus timing
 ----------
