@@ -53,16 +53,12 @@ Targets and checks
        check on it. Simulation with cell delays was not run.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
-       worst paths (the CORDIC stages of ``imf_mon`` and the error stage of
-       ``imf_cal``) keep only 50 to 62 ps, and the figure moved by about
-       100 ps between runs of nearly the same design.
-   * - Register count of ``imf_regs``
-     - Since the write enables come from the full decode, synthesis no longer
-       finds that the unimplemented bits of some shadow and active profile
-       words stay zero, and keeps 298 of them as registers. ``make
-       synth-unit UNIT=imf_regs`` gives 4,977 registers, and gave 4,679 with
-       the enables decoded from the address alone. The bits never change, so
-       behaviour is the same and only area is lost.
+       worst paths (a CORDIC stage of ``imf_mon``, the position register of
+       ``imf_pd`` and the accumulator pipeline of ``imf_cal``) keep only
+       105 to 121 ps. The figure moves between runs of nearly the same
+       design. It went from +49.9 to +104.9 ps, and ``imf_pd`` from above
+       +247 ps to +113.2 ps, when only the profile write of ``imf_regs``
+       changed.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop

@@ -120,9 +120,9 @@ Each figure names the make target that measured it on this design.
 | Cover points | every cover point of `rtl/` and every covergroup bin of the test plan | 2 of 2 in `rtl/`, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +49.9 ps (`imf_mon` CORDIC stage) | `synth` |
-| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +49.9 ps, `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps | `synth` |
-| Cells after synthesis | | 62,380 cells, 16,220 registers, 7 RAM macros | `synth` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +104.9 ps (`imf_mon` CORDIC stage) | `synth` |
+| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +104.9 ps, `imf_pd` +113.2 ps, `imf_cal` +121.5 ps, `imf_ramp` +137.5 ps, `imf_regs`, `imf_seq`, `imf_mash` and `imf_evt` above +275.0 ps | `synth` |
+| Cells after synthesis | | 64,499 cells, 15,703 registers, 7 RAM macros, 21,880.7 um2 | `synth` |
 | Netlist equal to RTL | proved | proved from reset, 86 s | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
 | Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
