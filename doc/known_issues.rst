@@ -51,6 +51,13 @@ Targets and checks
      - ``make pnr`` proves the routed netlist equal to the RTL from reset,
        and ``make gatesim-routed`` runs ``recipe`` and the unknown-state
        check on it. Simulation with cell delays was not run.
+   * - Netlist simulation
+     - ``make gatesim`` stops before either run, because the coverage code of
+       the top-level bench (``dv/tb/imf_tb_cov.svh`` and
+       ``dv/tests/cov_tests.svh``) reads ``u_dut.u_cal`` and ``u_dut.u_pd``,
+       which the flat netlist does not contain. The simulator reports the
+       same six errors for ``recipe`` and ``reset_midframe``. The bench needs
+       those references kept out of its netlist build.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
        worst paths (a CORDIC stage of ``imf_mon``, the position register of

@@ -123,8 +123,8 @@ Each figure names the make target that measured it on this design.
 | Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +104.9 ps (`imf_mon` CORDIC stage) | `synth` |
 | Worst slack of each unit, slow corner, before buffering | | `imf_mon` +104.9 ps, `imf_pd` +113.2 ps, `imf_cal` +121.5 ps, `imf_ramp` +137.5 ps, `imf_regs`, `imf_seq`, `imf_mash` and `imf_evt` above +275.0 ps | `synth` |
 | Cells after synthesis | | 64,499 cells, 15,703 registers, 7 RAM macros, 21,880.7 um2 | `synth` |
-| Netlist equal to RTL | proved | proved from reset, 86 s | `equiv` |
-| Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
+| Netlist equal to RTL | proved | proved from reset, 60 s | `equiv` |
+| Netlist runs a test, leaves reset known | pass | fails: the bench does not build on the netlist (see `doc/known_issues.rst`) | `gatesim` |
 | Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +293.4 ps, hold +53.4 ps; fast corner: setup +936.4 ps, hold +14.6 ps | `pnr` |
 | Routed netlist equal to RTL | proved | proved from reset, 77 s | `pnr` |
