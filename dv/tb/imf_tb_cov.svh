@@ -5,6 +5,16 @@
 // predistortion unit (u_dut.u_pd.cal_i.swap_req) and the running table update
 // (u_dut.u_cal.upd_busy).
 
+// Design nets that no port shows
+// The netlist build has neither net, and its runs use no test that needs them.
+`ifndef IMF_NETLIST
+wire peek_update_busy = u_dut.u_cal.upd_busy;
+wire peek_engine_swap = u_dut.u_pd.cal_i.swap_req;
+`else
+wire peek_update_busy = 1'b0;
+wire peek_engine_swap = 1'b0;
+`endif
+
 typedef enum int {
   CovDirUp,
   CovDirDown,
@@ -309,7 +319,7 @@ always @(negedge clk) begin
     cov_state_before = cov_seq_state(current_cycle);
     cov_lead_busy_before = model.lead_busy() || model.out_busy(current_cycle);
     cov_cal_ctrl_before = model.cal_ctrl;
-    cov_update_before = (u_dut.u_cal.upd_busy === 1'b1);
+    cov_update_before = (peek_update_busy === 1'b1);
   end
 end
 
@@ -490,14 +500,14 @@ always begin
       cov_sync.sample(CovSyncPin, cov_state_before);
       if (cov_state_before == CovStateInFrame) cov_corner.sample(CovCornerSyncInFrame);
     end
-    if (u_dut.u_pd.cal_i.swap_req === 1'b1 && !cov_engine_swap_q && current_cycle >= 0)
+    if (peek_engine_swap === 1'b1 && !cov_engine_swap_q && current_cycle >= 0)
       cov_requests.push_back('{source: CovSourceEngine, cycle: current_cycle});
     if (mon_valid === 1'b1 && $signed(mon_i) > -CovNearOrigin && $signed(mon_i) < CovNearOrigin &&
         $signed(mon_q) > -CovNearOrigin && $signed(mon_q) < CovNearOrigin)
       cov_corner.sample(CovCornerBeatNearOrigin);
     cov_model_changes();
   end
-  cov_engine_swap_q = (u_dut.u_pd.cal_i.swap_req === 1'b1);
+  cov_engine_swap_q = (peek_engine_swap === 1'b1);
   cov_sync_seen_q = sync_pin;
 end
 

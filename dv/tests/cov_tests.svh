@@ -890,7 +890,7 @@ task automatic cov_test_update_stops();
     met = 1'b0;
     while (!met && pfd_count < 20_000) begin
       @(negedge clk);
-      met = (u_dut.u_cal.upd_busy === 1'b1);
+      met = (peek_update_busy === 1'b1);
     end
     if (!met) begin
       tb_error($sformatf("event %0d: no update started", stop));
@@ -904,7 +904,7 @@ task automatic cov_test_update_stops();
       default: apb_write(WinProfShadow + ProfTx, 32'h0001_0003);
     endcase
     $display("  event %0d written at clock %0d, update running %b", stop, apb_last_clk,
-             u_dut.u_cal.upd_busy);
+             peek_update_busy);
     wait_frames_done(20_000);
     beat_enable = 1'b0;
     apb_read(RegFlags, value);
@@ -974,7 +974,7 @@ task automatic cov_test_engine_swap();
     seen = 1'b0;
     while (!seen && pfd_count < 30_000) begin
       @(negedge clk);
-      seen = (u_dut.u_pd.cal_i.swap_req === 1'b1);
+      seen = (peek_engine_swap === 1'b1);
     end
     if (!seen) begin
       tb_error($sformatf("run %0d: no engine swap request", a));
