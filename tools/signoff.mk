@@ -43,7 +43,7 @@ GATESIM_SEED ?= 1
 GATESIM_TIMEOUT ?= 1800
 GATESIM_CELLS = $(wildcard $(SIGNOFF_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(SIGNOFF_PLATFORM)/verilog/stdcell/empty.v
-GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) -nospecify \
+GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) -nospecify +define+IMF_NETLIST \
   $(addprefix -v ,$(GATESIM_CELLS)) -f $(GATESIM_GATE_LIST)
 
 .PHONY: equiv equiv-routed gatesim gatesim-routed signoff-netlist
