@@ -103,13 +103,15 @@ module imf_cordic
   logic        [    ShiftW-1:0] shift_q          [    Stages];
   logic        [      TagW-1:0] tag_q            [    Stages];
 
-  // Complement of the sign of y for the x adds, so that the sign bit itself
-  // drives only the y adds
-  logic                         y_positive_q     [    Stages];
-
-  // Signed angle step of each iteration, chosen one stage ahead so that the
-  // angle add needs no select
-  logic        [        ZW-1:0] angle_step_q     [Iterations];
+  // Sign of y entering each iteration, one copy for each of its adds. Keep the
+  // copies apart, because synthesis otherwise joins equal registers and one
+  // flop then loads the end of the y carry chain with all three adders.
+  (* keep *)
+  logic                         y_negative_q     [Iterations];
+  (* keep *)
+  logic                         y_positive_q     [Iterations];
+  (* keep *)
+  logic                         angle_negative_q [Iterations];
 
   logic        [        ZW-1:0] atan_table       [Iterations];
 
@@ -174,21 +176,36 @@ module imf_cordic
     end
   end
 
-  // Form the next x and y of every iteration
+  // Normalize
+  logic signed [XyW-1:0] x_shifted;
+  logic signed [XyW-1:0] y_shifted;
+
+  assign x_shifted = x_q[0] <<< shift_q[0];
+  assign y_shifted = y_q[0] <<< shift_q[0];
+
+  // Form the next x, y and z of every iteration
   logic signed [XyW-1:0] x_next[Iterations];
   logic signed [XyW-1:0] y_next[Iterations];
+  logic        [ ZW-1:0] z_next[Iterations];
 
   always_comb begin
     for (int i = 0; i < Iterations; i++) begin
-      if (y_positive_q[PreStages+i-1]) begin
+      if (y_positive_q[i]) begin
         x_next[i] = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
       end else begin
         x_next[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
       end
-      if (!y_q[PreStages+i-1][XyW-1]) begin
+
+      if (!y_negative_q[i]) begin
         y_next[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
       end else begin
         y_next[i] = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
+      end
+
+      if (!angle_negative_q[i]) begin
+        z_next[i] = z_q[PreStages+i-1] + atan_table[i];
+      end else begin
+        z_next[i] = z_q[PreStages+i-1] - atan_table[i];
       end
     end
   end
@@ -222,25 +239,27 @@ module imf_cordic
     end
 
     if (valid_q[0]) begin
-      x_q[1]          <= x_q[0] <<< shift_q[0];
-      y_q[1]          <= y_q[0] <<< shift_q[0];
-      z_q[1]          <= z_q[0];
-      y_positive_q[1] <= !y_q[0][XyW-1];
-      angle_step_q[0] <= y_q[0][XyW-1] ? -atan_table[0] : atan_table[0];
-      shift_q[1]      <= shift_q[0];
-      tag_q[1]        <= tag_q[0];
+      x_q[1]              <= x_shifted;
+      y_q[1]              <= y_shifted;
+      z_q[1]              <= z_q[0];
+      y_negative_q[0]     <= y_shifted[XyW-1];
+      y_positive_q[0]     <= !y_q[0][XyW-1];
+      angle_negative_q[0] <= y_q[0][XyW-1];
+      shift_q[1]          <= shift_q[0];
+      tag_q[1]            <= tag_q[0];
     end
 
     for (int i = 0; i < Iterations; i++) begin
       if (valid_q[PreStages+i-1]) begin
-        x_q[PreStages+i]          <= x_next[i];
-        y_q[PreStages+i]          <= y_next[i];
-        z_q[PreStages+i]          <= z_q[PreStages+i-1] + angle_step_q[i];
-        y_positive_q[PreStages+i] <= !y_next[i][XyW-1];
-        shift_q[PreStages+i]      <= shift_q[PreStages+i-1];
-        tag_q[PreStages+i]        <= tag_q[PreStages+i-1];
+        x_q[PreStages+i]     <= x_next[i];
+        y_q[PreStages+i]     <= y_next[i];
+        z_q[PreStages+i]     <= z_next[i];
+        shift_q[PreStages+i] <= shift_q[PreStages+i-1];
+        tag_q[PreStages+i]   <= tag_q[PreStages+i-1];
         if (i + 1 < Iterations) begin
-          angle_step_q[i+1] <= y_next[i][XyW-1] ? -atan_table[i+1] : atan_table[i+1];
+          y_negative_q[i+1]     <= y_next[i][XyW-1];
+          y_positive_q[i+1]     <= !y_next[i][XyW-1];
+          angle_negative_q[i+1] <= y_next[i][XyW-1];
         end
       end
     end
