@@ -103,9 +103,9 @@ module imf_cordic
   logic        [    ShiftW-1:0] shift_q          [    Stages];
   logic        [      TagW-1:0] tag_q            [    Stages];
 
-  // Sign of y entering each iteration, one copy for each of its adds. Keep the
-  // copies apart, because synthesis otherwise joins equal registers and one
-  // flop then loads the end of the y carry chain with all three adders.
+  // Sign of y entering each iteration, one copy for the select of each word.
+  // The copies are kept because synthesis otherwise joins equal registers, and
+  // one flop then drives every select of the iteration.
   (* keep *)
   logic                         y_negative_q     [Iterations];
   (* keep *)
@@ -184,30 +184,37 @@ module imf_cordic
   assign y_shifted = y_q[0] <<< shift_q[0];
 
   // Form the next x, y and z of every iteration
-  logic signed [XyW-1:0] x_next[Iterations];
-  logic signed [XyW-1:0] y_next[Iterations];
-  logic        [ ZW-1:0] z_next[Iterations];
+  // Each word is both added and subtracted, and the sign copy chooses between
+  // the two sums after their carry chains. The sums are kept because synthesis
+  // otherwise folds each pair back into one add whose operand the sign chooses,
+  // which puts the select tree in front of the carry chain.
+  (* keep *)
+  logic signed [XyW-1:0] x_plus [Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] x_minus[Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] y_plus [Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] y_minus[Iterations];
+  (* keep *)
+  logic        [ ZW-1:0] z_plus [Iterations];
+  (* keep *)
+  logic        [ ZW-1:0] z_minus[Iterations];
+  logic signed [XyW-1:0] x_next [Iterations];
+  logic signed [XyW-1:0] y_next [Iterations];
+  logic        [ ZW-1:0] z_next [Iterations];
 
-  always_comb begin
-    for (int i = 0; i < Iterations; i++) begin
-      if (y_positive_q[i]) begin
-        x_next[i] = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
-      end else begin
-        x_next[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
-      end
+  for (genvar i = 0; i < Iterations; i++) begin : g_iteration
+    assign x_plus[i]  = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
+    assign x_minus[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
+    assign y_plus[i]  = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
+    assign y_minus[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
+    assign z_plus[i]  = z_q[PreStages+i-1] + atan_table[i];
+    assign z_minus[i] = z_q[PreStages+i-1] - atan_table[i];
 
-      if (!y_negative_q[i]) begin
-        y_next[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
-      end else begin
-        y_next[i] = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
-      end
-
-      if (!angle_negative_q[i]) begin
-        z_next[i] = z_q[PreStages+i-1] + atan_table[i];
-      end else begin
-        z_next[i] = z_q[PreStages+i-1] - atan_table[i];
-      end
-    end
+    assign x_next[i]  = y_positive_q[i] ? x_plus[i] : x_minus[i];
+    assign y_next[i]  = y_negative_q[i] ? y_plus[i] : y_minus[i];
+    assign z_next[i]  = angle_negative_q[i] ? z_minus[i] : z_plus[i];
   end
 
   // Advance the valid bits
