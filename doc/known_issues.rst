@@ -94,15 +94,22 @@ Targets and checks
        that ``CAL_PASSES`` shows. The other limits of the stimulus are listed
        in ``verification.rst``.
    * - Mutants
-     - M29 is proved equivalent and is the one row that is not killed.
+     - M29 is proved equivalent. M78, drawn on the deviation subtraction in
+       stage 4 of ``imf_mon``, survives because the draw gave it
+       ``unit/mon/cordic``, a bench of ``imf_cordic`` alone that never reaches
+       that line. The same patch on a copy of the sources fails
+       ``unit/mon/mon_cases`` and ``unit/mon/mon_random`` seed 1, but the row
+       keeps the test that the draw chose.
    * - Figures after the pass-end change
      - The report timer and the swap request of ``imf_cal`` changed after the
        release figures were taken. ``make test`` lists for calibration,
        coverage tests, mutant tests and the random regression, the engine's
        unit bench and the ``imf_cal_progress`` proof were run again and
-       pass. ``make coverage``, ``make mutants``, ``make synth``, ``make pnr``
-       and ``make equiv`` were not, so their figures in the README are from
-       before the change.
+       pass. ``make synth`` and ``make equiv`` were run again after the later
+       change to the CORDIC iteration stages, and ``make synth-unit`` for
+       ``imf_mon`` alone. ``make coverage``, ``make mutants``, ``make pnr``
+       and the other units' ``synth-unit`` runs were not, so those figures in
+       the README are from before the change.
    * - CI time
      - ``make ci`` took 31 minutes on an otherwise idle machine of 8 cores,
        about the half hour it aims at. On a machine of 2 cores it takes

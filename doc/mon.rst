@@ -497,12 +497,20 @@ Assertions
 Timing and area notes
 ---------------------
 
-Each iteration stage is one 23-bit add or subtract per word, chosen by the
-sign bit of the previous stage's y. That sign reaches about 70 inputs, so
-each stage also registers its complement (``y_positive_q``), which chooses
-the x add, and the signed angle step of the next iteration
-(``angle_step_q``), so the angle add needs no choice at all. Stage 0 holds a
-17-bit negation and a 6-bit leading-zero count, stage 1 a 3-level shifter.
+Each iteration stage computes both candidates of every word, x +/- (y >>> i),
+y +/- (x >>> i) and z +/- A_i. The sign of the previous stage's y then chooses
+one candidate of each word after the carry chains, so no select tree sits in
+front of an adder. Besides the sign bit of ``y_q``, the sign is registered in
+three copies indexed by the iteration that reads them: ``y_positive_q`` (the
+complement) chooses x, ``y_negative_q`` chooses y and ``angle_negative_q``
+chooses z. The end of the y carry chain therefore drives only four
+flip-flops. The copies and the six candidate sums carry the ``keep``
+attribute, because synthesis otherwise joins equal registers and folds each
+pair of sums back into one add whose operand the sign chooses. The iteration
+stages hold twice the adders that a single add or subtract would need.
+
+Stage 0 holds a 17-bit negation and a 6-bit leading-zero count, stage 1 a
+3-level shifter.
 The round stage holds the three-to-two adders of the gain multiply, a 20-bit
 add for their low carry and the 23-bit angle rounding. The output stage holds
 an 18-bit add of three words and a 3-level shifter. In the unwrap, stage 1

@@ -120,10 +120,10 @@ Each figure names the make target that measured it on this design.
 | Cover points | every cover point of `rtl/` and every covergroup bin of the test plan | 2 of 2 in `rtl/`, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +49.9 ps (`imf_mon` CORDIC stage) | `synth` |
-| Worst slack of each unit, slow corner, before buffering | | `imf_mon` +49.9 ps, `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps | `synth` |
-| Cells after synthesis | | 62,380 cells, 16,220 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset, 86 s | `equiv` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +69.1 ps (`imf_cal` mean divider), +16.9 ps with `SYNTH_EFFORT=high` (the same divider), the CORDIC stages +223.4 ps and +255.8 ps | `synth` |
+| Worst slack of each unit, slow corner, before buffering | | `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps, `imf_mon` +277.4 ps | `synth-units` |
+| Cells after synthesis | | 64,110 cells, 16,157 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset, 54 s | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
 | Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +293.4 ps, hold +53.4 ps; fast corner: setup +936.4 ps, hold +14.6 ps | `pnr` |
