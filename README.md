@@ -1,17 +1,26 @@
 # Imphal-FMCW
 
-Version 1.0
+Version 1.1
 
-Imphal-FMCW is a chirp synthesizer controller for a 76 to 81 GHz imaging
-radar. It turns eight chirp profiles and a 256-entry chirp table into a
-modulus stream for the multi-modulus divider of a 19.0 to 20.25 GHz PLL
-through a pipelined MASH 1-1-1 modulator with a 24-bit fraction. It places
-every transmit and receive event on its PFD cycle, drives phase codes for 16
-transmitters, and learns a 256-point predistortion table per profile in
-closed loop from a delay-line beat signal. The RTL is SystemVerilog for
-ASAP7 at 480 MHz, with a 32-bit APB4 register port.
+Imphal-FMCW holds two blocks for a 76 to 81 GHz imaging radar, in
+SystemVerilog for ASAP7 at 480 MHz, each with its own 32-bit APB4 register
+port.
 
-## Block diagram
+The chirp synthesizer controller (`imf_top`) turns eight chirp profiles and a
+256-entry chirp table into a modulus stream for the multi-modulus divider of a
+19.0 to 20.25 GHz PLL through a pipelined MASH 1-1-1 modulator with a 24-bit
+fraction. It places every transmit and receive event on its PFD cycle, drives
+phase codes for 16 transmitters, and learns a 256-point predistortion table
+per profile in closed loop from a delay-line beat signal.
+
+The interference detection and repair block (`imf_ifm_top`) takes the 16
+receive ADC streams, finds the samples that another radar's chirp has
+corrupted, and zeroes them behind a raised-cosine taper before the range FFT
+sees them, with a fixed latency of 64 sets plus 24 clocks.
+
+## Chirp synthesizer controller
+
+### Block diagram
 
 ```
             APB4                                   sync_i
@@ -49,7 +58,7 @@ ASAP7 at 480 MHz, with a 32-bit APB4 register port.
               +------------------------+       +-------------+
 ```
 
-## Features
+### Features
 
 - Eight chirp profiles with start, slope, idle, ramp and return lengths,
   ADC window, TX mask and predistortion step, double-buffered with a commit
@@ -64,6 +73,62 @@ ASAP7 at 480 MHz, with a 32-bit APB4 register port.
 - Closed-loop calibration from a CORDIC linearity monitor, with rms,
   convergence and divergence reporting
 - Phase codes for 16 transmitters, changed at each chirp start
+
+## Interference detection and repair
+
+### Block diagram
+
+```
+  rx_valid_i, rx_first_i, rx_last_i, rx_data_i (16 streams x 16 bits)
+             |
+      +------v-------+   write, read    +----------------+
+      | imf_ifm_ctrl |----------------->|   delay line   |
+      | (windows,    |                  |  64 x 256 RAM  |
+      |  drain chain,|                  +-------+--------+
+      |  queue)      |                          |
+      +--+--------+--+                          | word
+   beats |        | output requests             |
+  +------v-------+ |                            |
+  |imf_ifm_detect| |                            |
+  | (2 lanes,    | |                            |
+  |  levels)     | |                            |
+  +------+-------+ |                            |
+   flags |         |                            |
+  +------v---------v-+    mask, distance        |
+  |  imf_ifm_mask    |-----------------------+  |
+  | (vote, guard,    |                       |  |
+  |  distance)       |                       |  |
+  +------+-----------+                       |  |
+         | mask                              |  |
+  +------v-------+                    +------v--v-----------+
+  | imf_ifm_stat |------------------->|   imf_ifm_repair    |--> out_valid_o,
+  | (counts,     |      summary       | (taper, multiply,   |    out_first_o,
+  |  snapshot)   |                    |  output register)   |    out_last_o,
+  +------+-------+                    +---------------------+    out_data_o,
+         | snapshot, counters                                    out_mask_o,
+  +------v-------+                                               summary bits
+  | imf_ifm_regs |<-- APB4
+  | (settings,   |--> irq_o
+  |  flags)      |
+  +--------------+
+```
+
+### Features
+
+- 16 receive streams of 16-bit samples, one set every 8 clocks at most
+  (60 Msps at 480 MHz) and one every 12 in normal use, with no backpressure
+- Detection per stream from the first difference against an adaptive
+  reference level, a floor and a clip level
+- Per-stream and joint masks (a vote of J of the 16 streams), widened by 0
+  to 31 sets before and after
+- Zeroing inside the mask and a raised-cosine taper of 0 to 32 sets beside
+  it, or the samples passed unchanged, always with the same latency
+- A fixed delay of 64 sets plus 24 clocks, one drain chain for every window
+  and a queue of 4 closed windows, so back-to-back windows keep their order
+- Per-window masked counts, an interfered and an unrepairable summary with
+  the last set, a status snapshot with a sequence number, saturating window
+  counters, sticky flags and an interrupt
+- Every setting taken per window at its first set
 
 ## Build and test
 
