@@ -51,18 +51,21 @@ Targets and checks
      - ``make pnr`` proves the routed netlist equal to the RTL from reset,
        and ``make gatesim-routed`` runs ``recipe`` and the unknown-state
        check on it. Simulation with cell delays was not run.
+   * - Netlist simulation
+     - ``make gatesim`` stops before either run, because the coverage code of
+       the top-level bench (``dv/tb/imf_tb_cov.svh`` and
+       ``dv/tests/cov_tests.svh``) reads ``u_dut.u_cal`` and ``u_dut.u_pd``,
+       which the flat netlist does not contain. The simulator reports the
+       same six errors for ``recipe`` and ``reset_midframe``. The bench needs
+       those references kept out of its netlist build.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
-       worst paths (the CORDIC stages of ``imf_mon`` and the error stage of
-       ``imf_cal``) keep only 50 to 62 ps, and the figure moved by about
-       100 ps between runs of nearly the same design.
-   * - Register count of ``imf_regs``
-     - Since the write enables come from the full decode, synthesis no longer
-       finds that the unimplemented bits of some shadow and active profile
-       words stay zero, and keeps 298 of them as registers. ``make
-       synth-unit UNIT=imf_regs`` gives 4,977 registers, and gave 4,679 with
-       the enables decoded from the address alone. The bits never change, so
-       behaviour is the same and only area is lost.
+       worst paths (a CORDIC stage of ``imf_mon``, the position register of
+       ``imf_pd`` and the accumulator pipeline of ``imf_cal``) keep only
+       105 to 121 ps. The figure moves between runs of nearly the same
+       design. It went from +49.9 to +104.9 ps, and ``imf_pd`` from above
+       +247 ps to +113.2 ps, when only the profile write of ``imf_regs``
+       changed.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop
@@ -94,15 +97,22 @@ Targets and checks
        that ``CAL_PASSES`` shows. The other limits of the stimulus are listed
        in ``verification.rst``.
    * - Mutants
-     - M29 is proved equivalent and is the one row that is not killed.
+     - M29 is proved equivalent. M78, drawn on the deviation subtraction in
+       stage 4 of ``imf_mon``, survives because the draw gave it
+       ``unit/mon/cordic``, a bench of ``imf_cordic`` alone that never reaches
+       that line. The same patch on a copy of the sources fails
+       ``unit/mon/mon_cases`` and ``unit/mon/mon_random`` seed 1, but the row
+       keeps the test that the draw chose.
    * - Figures after the pass-end change
      - The report timer and the swap request of ``imf_cal`` changed after the
        release figures were taken. ``make test`` lists for calibration,
        coverage tests, mutant tests and the random regression, the engine's
        unit bench and the ``imf_cal_progress`` proof were run again and
-       pass. ``make coverage``, ``make mutants``, ``make synth``, ``make pnr``
-       and ``make equiv`` were not, so their figures in the README are from
-       before the change.
+       pass. ``make synth`` and ``make equiv`` were run again after the later
+       change to the CORDIC iteration stages, and ``make synth-unit`` for
+       ``imf_mon`` alone. ``make coverage``, ``make mutants``, ``make pnr``
+       and the other units' ``synth-unit`` runs were not, so those figures in
+       the README are from before the change.
    * - CI time
      - ``make ci`` took 31 minutes on an otherwise idle machine of 8 cores,
        about the half hour it aims at. On a machine of 2 cores it takes

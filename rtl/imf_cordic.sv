@@ -103,13 +103,15 @@ module imf_cordic
   logic        [    ShiftW-1:0] shift_q          [    Stages];
   logic        [      TagW-1:0] tag_q            [    Stages];
 
-  // Complement of the sign of y for the x adds, so that the sign bit itself
-  // drives only the y adds
-  logic                         y_positive_q     [    Stages];
-
-  // Signed angle step of each iteration, chosen one stage ahead so that the
-  // angle add needs no select
-  logic        [        ZW-1:0] angle_step_q     [Iterations];
+  // Sign of y entering each iteration, one copy for the select of each word.
+  // The copies are kept because synthesis otherwise joins equal registers, and
+  // one flop then drives every select of the iteration.
+  (* keep *)
+  logic                         y_negative_q     [Iterations];
+  (* keep *)
+  logic                         y_positive_q     [Iterations];
+  (* keep *)
+  logic                         angle_negative_q [Iterations];
 
   logic        [        ZW-1:0] atan_table       [Iterations];
 
@@ -174,23 +176,45 @@ module imf_cordic
     end
   end
 
-  // Form the next x and y of every iteration
-  logic signed [XyW-1:0] x_next[Iterations];
-  logic signed [XyW-1:0] y_next[Iterations];
+  // Normalize
+  logic signed [XyW-1:0] x_shifted;
+  logic signed [XyW-1:0] y_shifted;
 
-  always_comb begin
-    for (int i = 0; i < Iterations; i++) begin
-      if (y_positive_q[PreStages+i-1]) begin
-        x_next[i] = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
-      end else begin
-        x_next[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
-      end
-      if (!y_q[PreStages+i-1][XyW-1]) begin
-        y_next[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
-      end else begin
-        y_next[i] = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
-      end
-    end
+  assign x_shifted = x_q[0] <<< shift_q[0];
+  assign y_shifted = y_q[0] <<< shift_q[0];
+
+  // Form the next x, y and z of every iteration
+  // Each word is both added and subtracted, and the sign copy chooses between
+  // the two sums after their carry chains. The sums are kept because synthesis
+  // otherwise folds each pair back into one add whose operand the sign chooses,
+  // which puts the select tree in front of the carry chain.
+  (* keep *)
+  logic signed [XyW-1:0] x_plus [Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] x_minus[Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] y_plus [Iterations];
+  (* keep *)
+  logic signed [XyW-1:0] y_minus[Iterations];
+  (* keep *)
+  logic        [ ZW-1:0] z_plus [Iterations];
+  (* keep *)
+  logic        [ ZW-1:0] z_minus[Iterations];
+  logic signed [XyW-1:0] x_next [Iterations];
+  logic signed [XyW-1:0] y_next [Iterations];
+  logic        [ ZW-1:0] z_next [Iterations];
+
+  for (genvar i = 0; i < Iterations; i++) begin : g_iteration
+    assign x_plus[i]  = x_q[PreStages+i-1] + (y_q[PreStages+i-1] >>> i);
+    assign x_minus[i] = x_q[PreStages+i-1] - (y_q[PreStages+i-1] >>> i);
+    assign y_plus[i]  = y_q[PreStages+i-1] + (x_q[PreStages+i-1] >>> i);
+    assign y_minus[i] = y_q[PreStages+i-1] - (x_q[PreStages+i-1] >>> i);
+    assign z_plus[i]  = z_q[PreStages+i-1] + atan_table[i];
+    assign z_minus[i] = z_q[PreStages+i-1] - atan_table[i];
+
+    assign x_next[i]  = y_positive_q[i] ? x_plus[i] : x_minus[i];
+    assign y_next[i]  = y_negative_q[i] ? y_plus[i] : y_minus[i];
+    assign z_next[i]  = angle_negative_q[i] ? z_minus[i] : z_plus[i];
   end
 
   // Advance the valid bits
@@ -222,25 +246,27 @@ module imf_cordic
     end
 
     if (valid_q[0]) begin
-      x_q[1]          <= x_q[0] <<< shift_q[0];
-      y_q[1]          <= y_q[0] <<< shift_q[0];
-      z_q[1]          <= z_q[0];
-      y_positive_q[1] <= !y_q[0][XyW-1];
-      angle_step_q[0] <= y_q[0][XyW-1] ? -atan_table[0] : atan_table[0];
-      shift_q[1]      <= shift_q[0];
-      tag_q[1]        <= tag_q[0];
+      x_q[1]              <= x_shifted;
+      y_q[1]              <= y_shifted;
+      z_q[1]              <= z_q[0];
+      y_negative_q[0]     <= y_shifted[XyW-1];
+      y_positive_q[0]     <= !y_q[0][XyW-1];
+      angle_negative_q[0] <= y_q[0][XyW-1];
+      shift_q[1]          <= shift_q[0];
+      tag_q[1]            <= tag_q[0];
     end
 
     for (int i = 0; i < Iterations; i++) begin
       if (valid_q[PreStages+i-1]) begin
-        x_q[PreStages+i]          <= x_next[i];
-        y_q[PreStages+i]          <= y_next[i];
-        z_q[PreStages+i]          <= z_q[PreStages+i-1] + angle_step_q[i];
-        y_positive_q[PreStages+i] <= !y_next[i][XyW-1];
-        shift_q[PreStages+i]      <= shift_q[PreStages+i-1];
-        tag_q[PreStages+i]        <= tag_q[PreStages+i-1];
+        x_q[PreStages+i]     <= x_next[i];
+        y_q[PreStages+i]     <= y_next[i];
+        z_q[PreStages+i]     <= z_next[i];
+        shift_q[PreStages+i] <= shift_q[PreStages+i-1];
+        tag_q[PreStages+i]   <= tag_q[PreStages+i-1];
         if (i + 1 < Iterations) begin
-          angle_step_q[i+1] <= y_next[i][XyW-1] ? -atan_table[i+1] : atan_table[i+1];
+          y_negative_q[i+1]     <= y_next[i][XyW-1];
+          y_positive_q[i+1]     <= !y_next[i][XyW-1];
+          angle_negative_q[i+1] <= y_next[i][XyW-1];
         end
       end
     end
