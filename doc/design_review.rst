@@ -272,7 +272,25 @@ Found during closure
      - A restart leaves a stopped engine stopped
      - ``cal_diverge`` in ``dv/unit/cal`` (a commit and a profile change
        after each divergence)
-
+   * - The CORDIC iteration stages missed the slow corner by 16 ps before
+       buffering after the calibration changes, because synthesis merged the
+       sign copies of y into one flop that fed both adders and the angle mux
+     - low
+     - Both sums of every word are formed and a kept copy of the sign picks
+       one after the carry chains
+     - ``make synth`` (CORDIC stages +223.4 ps), ``unit/mon/cordic``
+   * - The bench's coverage plan read two design nets by hierarchical name,
+       so the bench no longer built on the synthesized netlist
+     - low
+     - The two nets are read through bench wires that the netlist build ties
+       off
+     - ``make gatesim``, ``make gatesim-routed``
+   * - With the write enables from the full decode, synthesis kept 298
+       reserved profile bits as registers
+     - low
+     - Each shadow profile word is written through the constant mask of its
+       fields
+     - ``make synth-unit UNIT=imf_regs`` (4,679 registers), ``apb_random``
 
 Interference block
 ------------------
