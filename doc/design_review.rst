@@ -399,3 +399,28 @@ Found while specifying and integrating
      - low
      - It does, so a request is never used up without effect
      - ``unit/ifm_detect/detect_cases``
+   * - A refused ``rx_first_i`` set that also carries ``rx_last_i`` could
+       be read as leaving a refused window open, which decides ``STATUS``
+       and whether the next plain set sets the framing flag
+     - low
+     - The specification makes it a refused window of one set
+     - ``ifm/rv_queue_collide``, ``ifm/random_dense``
+   * - An access whose setup phase falls before a reset and whose access
+       phase falls after it was not specified
+     - low
+     - It is not answered, and the requester starts it again
+     - ``unit/ifm_regs/ifm_regs_directed`` (reset in mid-transfer),
+       ``ifm/cov_reset_phases``
+   * - With ``MAX_MASKED`` at 8,191 no window can be unrepairable, because
+       the counts saturate first, and the specification did not say so
+     - low
+     - The specification says so, and the coverage plan excludes that bin
+       with the reason
+     - ``ifm/huge_window``, ``make coverage``
+   * - The unit timeline placed the mask's history read at ``MaskEdge``,
+       one clock later than the mask reads, which hid that the read for a
+       window's first tick follows the last history write by one clock
+     - low
+     - The timeline gives the real read edge, and the mask checks the margin
+       at elaboration
+     - ``ifm/i2_framing``, ``unit/ifm_mask/mask_random``

@@ -41,31 +41,31 @@ Targets and checks
    * - Item
      - Status
    * - Layout
-     - ``make pnr`` lays out the whole design (about 61,000 cells after
-       synthesis), not unit by unit, because the router completes it in
-       about 8 to 14 minutes. The RAM macros' timing libraries carry one set
+     - ``make pnr`` lays out each block whole (about 67,000 cells after
+       synthesis for the chirp controller, 33,000 for the interference block
+       with ``TOP=imf_ifm_top``), not unit by unit, because the router
+       completes each in under 10 minutes. The RAM macros' timing libraries carry one set
        of figures, which both corners use. The router's own check is the only
        DRC, because the platform has no sign-off deck for ASAP7, and no LVS
        was run.
    * - Routed-netlist sign-off
-     - ``make pnr`` proves the routed netlist equal to the RTL from reset,
-       and ``make gatesim-routed`` runs ``recipe`` and the unknown-state
-       check on it. Simulation with cell delays was not run.
-   * - Netlist simulation
-     - ``make gatesim`` stops before either run, because the coverage code of
-       the top-level bench (``dv/tb/imf_tb_cov.svh`` and
-       ``dv/tests/cov_tests.svh``) reads ``u_dut.u_cal`` and ``u_dut.u_pd``,
-       which the flat netlist does not contain. The simulator reports the
-       same six errors for ``recipe`` and ``reset_midframe``. The bench needs
-       those references kept out of its netlist build.
+     - ``make pnr`` proves the routed netlist of each block equal to the RTL
+       from reset, and ``make gatesim-routed`` runs a test and the
+       unknown-state check on it. Simulation with cell delays was not run.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
-       worst paths (a CORDIC stage of ``imf_mon``, the position register of
-       ``imf_pd`` and the accumulator pipeline of ``imf_cal``) keep only
-       105 to 121 ps. The figure moves between runs of nearly the same
-       design. It went from +49.9 to +104.9 ps, and ``imf_pd`` from above
-       +247 ps to +113.2 ps, when only the profile write of ``imf_regs``
-       changed.
+       worst path of the chirp controller (``pstrb_i`` to the read data
+       register of ``imf_regs``) keeps only 31.6 ps, and the figure moves by
+       50 to 100 ps between runs of nearly the same design. Synthesized
+       alone with the unit's port budget of 600 ps, ``imf_cal`` shows
+       -158.2 ps (``make synth-units``) on the path from its ``cal_cfg_i``
+       port through the pass-end check to the start of the mean divider,
+       whose enable fans out to 47 to 78 loads before buffering. In the
+       whole design that port is driven by registers of ``imf_regs``, the
+       path meets timing, and the layout meets both corners with +317.8 ps
+       of setup slack. The path was not moved to a later clock, because the
+       specification fixes the clock at which a configuration change ends a
+       pass.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop
@@ -97,28 +97,17 @@ Targets and checks
        that ``CAL_PASSES`` shows. The other limits of the stimulus are listed
        in ``verification.rst``.
    * - Mutants
-     - M29 is proved equivalent. M78, drawn on the deviation subtraction in
-       stage 4 of ``imf_mon``, survives because the draw gave it
-       ``unit/mon/cordic``, a bench of ``imf_cordic`` alone that never reaches
-       that line. The same patch on a copy of the sources fails
-       ``unit/mon/mon_cases`` and ``unit/mon/mon_random`` seed 1, but the row
-       keeps the test that the draw chose.
-   * - Figures after the pass-end change
-     - The report timer and the swap request of ``imf_cal`` changed after the
-       release figures were taken. ``make test`` lists for calibration,
-       coverage tests, mutant tests and the random regression, the engine's
-       unit bench and the ``imf_cal_progress`` proof were run again and
-       pass. ``make synth`` and ``make equiv`` were run again after the later
-       change to the CORDIC iteration stages, and ``make synth-unit`` for
-       ``imf_mon`` alone. ``make coverage``, ``make mutants``, ``make pnr``
-       and the other units' ``synth-unit`` runs were not, so those figures in
-       the README are from before the change.
+     - In the chirp controller M29 is proved equivalent. In the interference
+       block M56 is waived: it moves the capture of a set's fields in the
+       mask from the last flag beat to the one before, which carries the same
+       fields, so no test can tell the two apart. It was not proved
+       equivalent with eqy, because the equivalence holds only for the beats
+       that the detection lanes send.
    * - CI time
-     - ``make ci`` took 31 minutes on an otherwise idle machine of 8 cores,
-       about the half hour it aims at. On a machine of 2 cores it takes
-       longer, mostly in the coverage runs, and was not timed. It was not timed
-       again after four closed-loop regression seeds and ``cal_cut_sweep``
-       were added, which take about 4 minutes of simulation more.
+     - ``make ci`` took CITIME on an otherwise idle machine of 8 cores,
+       against the half hour it aims at. Most of it is the two coverage
+       builds and runs. On a machine of 2 cores it takes longer and was not
+       timed.
    * - File sizes
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and
@@ -129,6 +118,9 @@ Targets and checks
        from 2 to 17 clocks after the take that sets it (and ``irq_o`` while
        it is unknown), ``prdata_o`` on a refused read and ``pslverr_o``
        outside ``pready_o``. No test reaches the saturation of the 32-bit
-       window counters, which would take over 4 billion windows. Line and
-       branch coverage is measured on the chirp controller's bench only, so
-       the interference block has no coverage figure.
+       window counters, which would take over 4 billion windows. The
+       full-size ordering proof (64 slots, a queue of 4) did not finish in
+       10 minutes, so ``make formal`` proves it at 4 and 8 slots, and the
+       same properties run at full size as assertions in every simulation.
+       ``imf_ifm_ctrl`` loses a delay-line write with ``SetPeriod`` below 3,
+       a value that only the proofs' reduced builds could choose.
