@@ -104,10 +104,12 @@ Targets and checks
        equivalent with eqy, because the equivalence holds only for the beats
        that the detection lanes send.
    * - CI time
-     - ``make ci`` took CITIME on an otherwise idle machine of 8 cores,
-       against the half hour it aims at. Most of it is the two coverage
-       builds and runs. On a machine of 2 cores it takes longer and was not
-       timed.
+     - ``.ci/run`` took 41 minutes on a clean clone with an empty
+       environment, on an otherwise idle machine of 8 cores, against the half
+       hour that ``make ci`` aims at. Most of it is the two coverage builds
+       and runs, whose longest single run, ``loops_max`` with line coverage,
+       takes over 13 minutes. On a machine of 2 cores it takes longer and was
+       not timed.
    * - File sizes
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and

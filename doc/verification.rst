@@ -901,12 +901,12 @@ other lists miss.
    * - Measure
      - Target
      - Result
-   * - Lines of ``rtl/``
+   * - Lines of the chirp controller's files of ``rtl/``
      - 90 %
-     - 99.0 % (1,270 of 1,283)
-   * - Branches of ``rtl/``
+     - 99.0 % (1,278 of 1,291)
+   * - Branches of the chirp controller's files of ``rtl/``
      - 90 %
-     - 99.8 % (629 of 630)
+     - 99.8 % (641 of 642)
    * - Cover points of ``rtl/``
      - every one
      - 2 of 2

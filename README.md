@@ -144,33 +144,41 @@ make ci
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds, and the format check |
-| `make elab` | reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit and top-level tests on fixed seeds, and the register header check |
-| `make coverage` | line and branch coverage of `rtl/` from the top-level tests, against 90%, every cover point and every covergroup bin |
+| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds of both tops, and the format check |
+| `make elab` | reads both tops and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | unit benches, the top-level tests of both blocks and the joint bench on fixed seeds, and the checks of both register headers and the taper table |
+| `make coverage` | line and branch coverage of each block's RTL from its top-level tests, against 90%, every cover point and every covergroup bin |
 | `make formal` | proofs of the properties in `formal/`, each also run as an assertion in every simulation |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
-| `make synth` | synthesis of the full design at the slow corner |
+| `make synth` | synthesis of a whole block at the slow corner |
 | `make equiv` | proves the synthesized netlist equal to the RTL |
-| `make gatesim` | runs `recipe` on the synthesized netlist and checks that every control output is known after reset |
-| `make pnr` | synthesis, then layout of the whole design at both corners, its figures, and the proof that the routed netlist equals the RTL |
+| `make gatesim` | runs a top-level test on the synthesized netlist and checks that every control output is known after reset |
+| `make pnr` | synthesis, then layout of a whole block at both corners, its figures, and the proof that the routed netlist equals the RTL |
 | `make gatesim-routed` | the `gatesim` runs on the routed netlist |
 
 `make ci` runs lint, elab, formal, mutants, coverage and test. Builds go to
 `build/`. Set `BUILD` to use another folder and `JOBS` to limit parallel
 simulations.
 
-The design is laid out whole rather than unit by unit, because the router
-completes all of it (about 61,000 cells after synthesis, 7 RAM macros) in
-about 9 minutes. `make pnr PNR_TOP=<unit>` lays out a single unit from the
-same `syn/config.mk` and `syn/imf.sdc`.
+`synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
+controller, or the interference block with `TOP=imf_ifm_top`. Each block is
+laid out whole rather than unit by unit, because the router completes the
+chirp controller (about 67,000 cells after synthesis, 7 RAM macros) and the
+interference block (about 33,000 cells, one RAM macro) in under 10 minutes
+each. `make pnr PNR_TOP=<unit>` lays out a single unit from the same
+`syn/config.mk` and `syn/imf.sdc`.
 
-The C register header `sw/imf_regs.h` is generated from `rtl/imf_pkg.sv`
-by `make regs-h`, and `make test` checks that it is current.
+The C register headers `sw/imf_regs.h` and `sw/imf_ifm_regs.h` are generated
+from `rtl/imf_pkg.sv` and `rtl/imf_ifm_pkg.sv` by `make regs-h`, and
+`make test` checks that they are current.
 
 ## Measured results
 
-Each figure names the make target that measured it on this design.
+Each figure names the make target that measured it on this design. Targets
+of synthesis, layout and sign-off build the chirp controller by default and
+the interference block with `TOP=imf_ifm_top`.
+
+### Chirp synthesizer controller
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -180,19 +188,45 @@ Each figure names the make target that measured it on this design.
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
 | Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 11 seeds of 128 random frames each | `test` |
-| Line coverage of `rtl/` | 90% | 99.0% (1,270 of 1,283) | `coverage` |
-| Branch coverage of `rtl/` | 90% | 99.8% (629 of 630) | `coverage` |
-| Cover points | every cover point of `rtl/` and every covergroup bin of the test plan | 2 of 2 in `rtl/`, 142 of 142 covergroup bins | `coverage` |
+| Line coverage of its RTL | 90% | 99.0% (1,278 of 1,291) | `coverage` |
+| Branch coverage of its RTL | 90% | 99.8% (641 of 642) | `coverage` |
+| Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +69.1 ps (`imf_cal` mean divider), +16.9 ps with `SYNTH_EFFORT=high` (the same divider), the CORDIC stages +223.4 ps and +255.8 ps | `synth` |
-| Worst slack of each unit, slow corner, before buffering | | `imf_cal` +61.6 ps, `imf_ramp` +172.6 ps, `imf_regs` +193.4 ps, `imf_pd`, `imf_seq`, `imf_mash` and `imf_evt` above +247.6 ps, `imf_mon` +277.4 ps | `synth-units` |
-| Cells after synthesis | | 64,110 cells, 16,157 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset, 54 s | `equiv` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +31.6 ps (`pstrb_i` to the read data register of `imf_regs`) | `synth` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_pd` +123.8 ps, `imf_seq` +129.8 ps, `imf_ramp` +160.9 ps, `imf_mon` +277.4 ps, `imf_evt` +298.4 ps, `imf_regs` +322.9 ps, `imf_mash` +367.8 ps, and `imf_cal` -158.2 ps on a path from its configuration port with the unit's port budget (see `doc/known_issues.rst`) | `synth-units` |
+| Cells after synthesis | | 66,825 cells, 15,853 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset, 44 s | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
-| Layout, whole design | every net routed, no DRC violation | 75,907 cells with buffers, 22,675 um2, utilization 41.6%, every net routed, 0 router DRC violations | `pnr` |
-| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +293.4 ps, hold +53.4 ps; fast corner: setup +936.4 ps, hold +14.6 ps | `pnr` |
-| Routed netlist equal to RTL | proved | proved from reset, 77 s | `pnr` |
+| Layout, whole design | every net routed, no DRC violation | 84,674 cells with buffers, 23,398 um2, utilization 42.0%, every net routed, 0 router DRC violations | `pnr` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +317.8 ps, hold +48.7 ps; fast corner: setup +960.5 ps, hold +20.9 ps | `pnr` |
+| Routed netlist equal to RTL | proved | proved from reset, 43 s | `pnr` |
+| Routed netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim-routed` |
+
+### Interference detection and repair
+
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| Throughput | 16 streams at one set every 8 clocks, sustained, none lost | 1,000 windows, 26,200 sets taken and 26,200 output, none refused or dropped | `test` (`ifm/throughput`) |
+| Latency | 64 sets plus P clocks, equal in every mode and setting | every output set at its take or drain tick plus 24 clocks in every test; 32 clocks from the take of a one-set window | `test` (`ifm/latency`) |
+| Repair | median range-spectrum floor after repair within 3 dB of the clean window, where without repair it is 15 dB or more above | worst window 1.88 dB (seed 1) and 1.81 dB (seed 2) above; without repair 19.4 dB and 19.1 dB above | `test` (`ifm/scene_repair`) |
+| Burst removal | at least 20 dB of each burst's energy | worst burst 32.4 dB (seed 1) and 41.7 dB (seed 2) | `test` (`ifm/scene_removal`) |
+| False alarms | no masked sample over 1,000 interference-free windows at the recommended settings | 0 masked samples in 1,000 windows of 256 sets | `test` (`ifm/scene_false_alarms`) |
+| Outputs against the model | every sample, mask bit, mark, summary, count and register | equal in every run of `dv/ifm`, `dv/ifm_joint` (behind the chirp controller's ADC window) and the unit benches | `test` |
+| Line coverage of its RTL | 90% | 100.0% (429 of 429), with the constant functions of `imf_ifm_regs` and one unreachable saturation excluded | `coverage` |
+| Branch coverage of its RTL | 90% | 100.0% (244 of 244) | `coverage` |
+| Cover points | every covergroup bin of the test plan | 182 of 182 covergroup bins, 3 bins that the specification rules out excluded with their reasons | `coverage` |
+| Mutants | 30, at most 2 not killed in all | 29 killed, 1 waived with its reason | `mutants` |
+| Proofs | in order exactly once, no write before read, lane schedule, APB handshake | 4 of 4 proved by k-induction, the first two at a line of 4 and of 8 slots (see `doc/formal.rst`) | `formal` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +134.5 ps (`imf_ifm_repair` multiply) | `synth TOP=imf_ifm_top` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_ifm_repair` +32.4 ps, `imf_ifm_ctrl` +147.9 ps, `imf_ifm_mask` +265.8 ps, `imf_ifm_detect` +407.6 ps, `imf_ifm_stat` +542.9 ps, `imf_ifm_regs` +655.4 ps | `synth-units` |
+| Cells after synthesis | | 32,868 cells, 7,012 registers, 1 RAM macro (64 x 256) | `synth TOP=imf_ifm_top` |
+| Netlist equal to RTL | proved | proved from reset, 22 s | `equiv TOP=imf_ifm_top` |
+| Netlist runs a test, leaves reset known | pass | `i3_sustained_8` passes, and `reset` from X leaves every output known (0 unknowns in 4,949 clocks) | `gatesim TOP=imf_ifm_top` |
+| Layout, whole block | every net routed, no DRC violation | 39,534 cells with buffers, 6,897 um2, utilization 43.0%, every net routed, 0 router DRC violations | `pnr TOP=imf_ifm_top` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +536.8 ps, hold +55.4 ps; fast corner: setup +1,048.0 ps, hold +16.3 ps | `pnr TOP=imf_ifm_top` |
+| Routed netlist equal to RTL | proved | proved from reset | `pnr TOP=imf_ifm_top` |
+| Routed netlist runs a test, leaves reset known | pass | `i3_sustained_8` passes, and `reset` from X leaves every output known | `gatesim-routed TOP=imf_ifm_top` |
 
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
