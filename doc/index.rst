@@ -1,9 +1,11 @@
 Imphal-FMCW
 ===========
 
-Imphal-FMCW is a chirp synthesizer controller for a 76 to 81 GHz imaging
-radar. Start with the interface specification, which is what you program and
-observe. The architecture describes how the block is built, and the unit
+Imphal-FMCW holds two blocks for a 76 to 81 GHz imaging radar: a chirp
+synthesizer controller and an interference detection and repair block for the
+16 receive ADC streams. Start with the interface specification, which is what
+you program and observe for each block. The architecture and the
+interference block's design describe how the blocks are built, and the unit
 notes go into each unit's pipeline and timing.
 
 .. toctree::
