@@ -7,6 +7,8 @@ and receive event on its PFD cycle, and learns a per-profile predistortion
 table from a delay-line beat signal. This document specifies everything that
 is visible at the ports and registers. It is complete enough to write a
 reference model from, and the testbench's model is written from it alone.
+The second block, the interference detection and repair block, is specified
+in its own part at the end, `Interference block`_.
 
 Clocking and reset
 ------------------
