@@ -74,6 +74,20 @@ def parse_list(path, unit="", flist="", top="", bench="", init_module=""):
     return tests
 
 
+def read_bench_folder(folder):
+    """Return (file list, bench file, top module) of a bench folder, which
+    holds one .f and one *_tb.sv, or raise ValueError with the reason."""
+    flists = sorted(glob.glob(os.path.join(folder, "*.f")))
+    benches = sorted(glob.glob(os.path.join(folder, "*_tb.sv")))
+    if len(flists) != 1 or len(benches) != 1:
+        raise ValueError(f"expected one .f and one *_tb.sv in {folder}")
+    with open(benches[0]) as handle:
+        match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
+    if not match:
+        raise ValueError(f"no module in {benches[0]}")
+    return flists[0], benches[0], match.group(1)
+
+
 def find_units(unit_root):
     """Each folder below unit_root holds one bench: a file list, a *_tb.sv
     with the top module, and optional test lists. A folder without a list
@@ -83,23 +97,16 @@ def find_units(unit_root):
         if not os.path.isdir(folder):
             continue
         unit = os.path.basename(folder)
-        flists = sorted(glob.glob(os.path.join(folder, "*.f")))
-        benches = sorted(glob.glob(os.path.join(folder, "*_tb.sv")))
-        if len(flists) != 1 or len(benches) != 1:
-            problems.append((unit, f"expected one .f and one *_tb.sv in "
-                                   f"{folder}"))
+        try:
+            flist, bench, top = read_bench_folder(folder)
+        except ValueError as reason:
+            problems.append((unit, str(reason)))
             continue
-        with open(benches[0]) as handle:
-            match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
-        if not match:
-            problems.append((unit, f"no module in {benches[0]}"))
-            continue
-        flist, top = flists[0], match.group(1)
         lists = sorted(glob.glob(os.path.join(folder, "*.list")))
         for path in lists:
             tests += parse_list(path, unit=unit, flist=flist, top=top)
         if not lists:
-            with open(benches[0]) as handle:
+            with open(bench) as handle:
                 named = re.search(r"TEST (\w+) PASSED", handle.read())
             tests.append(Test(name=named.group(1) if named else unit, seed=1,
                               unit=unit, flist=flist, top=top, origin=folder))
@@ -115,15 +122,11 @@ def find_bench(name, folder):
     starts from random state, as `// random_init_module: NAME`."""
     if not os.path.isdir(folder):
         return [], [(name, f"no folder {folder}")]
-    flists = sorted(glob.glob(os.path.join(folder, "*.f")))
-    benches = sorted(glob.glob(os.path.join(folder, "*_tb.sv")))
-    if len(flists) != 1 or len(benches) != 1:
-        return [], [(name, f"expected one .f and one *_tb.sv in {folder}")]
-    with open(benches[0]) as handle:
-        match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
-    if not match:
-        return [], [(name, f"no module in {benches[0]}")]
-    with open(flists[0]) as handle:
+    try:
+        flist, _, top = read_bench_folder(folder)
+    except ValueError as reason:
+        return [], [(name, str(reason))]
+    with open(flist) as handle:
         named = INIT_MODULE.match(handle.readline())
     init_module = named.group(1) if named else ""
     lists = sorted(glob.glob(os.path.join(folder, "*.list")))
@@ -131,11 +134,11 @@ def find_bench(name, folder):
         return [], [(name, f"no test list in {folder}")]
     tests = []
     for path in lists:
-        tests += parse_list(path, flist=flists[0], top=match.group(1),
-                            bench=name, init_module=init_module)
+        tests += parse_list(path, flist=flist, top=top, bench=name,
+                            init_module=init_module)
     for test in tests:
         if test.random_init and not test.error and not init_module:
-            test.error = (f"{test.origin}: random_init but {flists[0]} names "
+            test.error = (f"{test.origin}: random_init but {flist} names "
                           f"no random_init_module")
     return tests, []
 
