@@ -130,20 +130,37 @@ test:
 
 # Coverage
 COV_DIR := $(BUILD)/coverage
-COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
 # The bench is split into many small C++ files, compiled over every core, and
 # the file that holds the test dispatch is compiled without optimization.
 COV_JOBS ?= $(NPROC)
-COV_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line \
+COV_RANDOM_INIT := +verilator+rand+reset+2
+
+# Build of bench $(2) into folder $(1) from the file lists $(3)
+cov_build = $(VERILATOR) --binary --timing --assert --coverage-line \
   --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style -j $(COV_JOBS) --build-jobs $(COV_JOBS) --output-split 20000 \
   --output-split-cfuncs 2000 -MAKEFLAGS -f \
   -MAKEFLAGS $(IMF_ROOT)/tools/coverage_objs.mk \
-  -Mdir $(COV_DIR)/obj --top-module $(TB_TOP) -f $(RTL_LIST_REF) \
-  -f $(PROPS_LIST_REF) -f $(TB_LIST_REF)
-COV_RUN := $(COV_BIN) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
+  -Mdir $(1)/obj --top-module $(2) $(3)
+
+# Run of one test of bench $(2) built in folder $(1)
+cov_run = $(1)/obj/V$(2) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
   +verilator+coverage+file+{dir}/coverage.dat {init} {plusargs}
-COV_RANDOM_INIT := +verilator+rand+reset+2
+
+# Build bench $(2) into folder $(1) from the file lists $(3), run the test
+# lists $(5) with the bench list $(4), merge the data and check it with the
+# further options $(6)
+define cov_block
+	$(RUNNER) --compile '$(call cov_build,$(1),$(2),$(3))' \
+	  --run '$(call cov_run,$(1),$(2))' \
+	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(4)' \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(1) $(5)
+	$(VERILATOR_COVERAGE) --write $(1)/merged.dat $(1)/runs/*/coverage.dat
+	$(VERILATOR_COVERAGE) --write-info $(1)/merged.info $(1)/merged.dat
+	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
+	  --info $(1)/merged.info --dat $(1)/merged.dat \
+	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) $(6)
+endef
 
 # Run both blocks, and fail after both when either failed
 COV_BLOCKS := chirp ifm
@@ -158,48 +175,18 @@ coverage:
 	done; exit $$status
 
 coverage-chirp:
-	$(RUNNER) --compile '$(COV_BUILD)' --run '$(COV_RUN)' \
-	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) $(TEST_LISTS)
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat \
-	  $(COV_DIR)/runs/*/coverage.dat
-	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info \
-	  $(COV_DIR)/merged.dat
-	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
-	  --info $(COV_DIR)/merged.info --dat $(COV_DIR)/merged.dat \
-	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN)
+	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS),)
 
 # Interference block, from its own bench and test lists. The runner takes
 # its lists as top-level ones, so that the build runs once before them.
 COV_IFM_DIR := $(COV_DIR)/ifm
-COV_IFM_TOP := imf_ifm_tb
 COV_IFM_TB_LIST_REF := $(ROOT_REF)/dv/ifm/ifm.f
 COV_IFM_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/ifm/*.list))
-COV_IFM_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line \
-  --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style -j $(COV_JOBS) --build-jobs $(COV_JOBS) --output-split 20000 \
-  --output-split-cfuncs 2000 -MAKEFLAGS -f \
-  -MAKEFLAGS $(IMF_ROOT)/tools/coverage_objs.mk \
-  -Mdir $(COV_IFM_DIR)/obj --top-module $(COV_IFM_TOP) -f $(COV_IFM_TB_LIST_REF)
-COV_IFM_RUN := $(COV_IFM_DIR)/obj/V$(COV_IFM_TOP) +TEST={name} +SEED={seed} \
-  +verilator+seed+{seed1} +verilator+coverage+file+{dir}/coverage.dat {init} \
-  {plusargs}
 
 coverage-ifm:
 	@test -n "$(COV_IFM_LISTS)" || { echo "coverage: no test list in dv/ifm/"; exit 1; }
 	@mkdir -p $(COV_IFM_DIR)
-	$(RUNNER) --compile '$(COV_IFM_BUILD)' --run '$(COV_IFM_RUN)' \
-	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(COV_IFM_TB_LIST_REF)' \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_IFM_DIR) \
-	  $(COV_IFM_LISTS)
-	$(VERILATOR_COVERAGE) --write $(COV_IFM_DIR)/merged.dat \
-	  $(COV_IFM_DIR)/runs/*/coverage.dat
-	$(VERILATOR_COVERAGE) --write-info $(COV_IFM_DIR)/merged.info \
-	  $(COV_IFM_DIR)/merged.dat
-	$(PYTHON) $(IMF_ROOT)/scripts/coverage_check.py --root $(IMF_ROOT) \
-	  --info $(COV_IFM_DIR)/merged.info --dat $(COV_IFM_DIR)/merged.dat \
-	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) \
-	  --files 'rtl/imf_ifm_.*\.sv' --plan dv/ifm/
+	$(call cov_block,$(COV_IFM_DIR),imf_ifm_tb,-f $(COV_IFM_TB_LIST_REF),$(COV_IFM_TB_LIST_REF),$(COV_IFM_LISTS),--files 'rtl/imf_ifm_.*\.sv' --plan dv/ifm/)
 
 # Formal
 FORMAL_DIR := $(BUILD)/formal
