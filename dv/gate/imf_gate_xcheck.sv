@@ -16,51 +16,20 @@ module imf_gate_xcheck
     input logic [ApbDataW-1:0] prdata_o
 );
 
-  localparam int unsigned ReportLimit = 8;
-
-  int unsigned releases = 0;
-  longint unsigned clocks = 0;
-  longint unsigned since_release = 0;
-  int unsigned unknowns = 0;
-
-  // Count the reset releases
-  always @(posedge rst_ni) begin
-    releases++;
-    since_release = 0;
-  end
-
-  // Check every control output at each rising edge after a release
-  always @(posedge clk_i) begin
-    if (rst_ni === 1'b1 && releases > 0) begin
-      clocks++;
-      since_release++;
-      check_known("div_mod_o", $isunknown(div_mod_o));
-      check_known("chirp_start_o", $isunknown(chirp_start_o));
-      check_known("tx_en_o", $isunknown(tx_en_o));
-      check_known("adc_valid_o", $isunknown(adc_valid_o));
-      check_known("tx_phase_o", $isunknown(tx_phase_o));
-      check_known("irq_o", $isunknown(irq_o));
-      check_known("pready_o", $isunknown(pready_o));
-      check_known("pslverr_o", $isunknown(pslverr_o));
-      check_known("prdata_o", $isunknown(prdata_o));
-    end
-  end
-
-  function automatic void check_known(string name, logic unknown);
-    if (unknown !== 1'b0) begin
-      unknowns++;
-      if (unknowns <= ReportLimit)
-        $error(
-            "XCHECK %s unknown at %0t, clock %0d after release %0d",
-            name,
-            $time,
-            since_release,
-            releases
-        );
-    end
+  // Check every output of the block
+  function automatic void check_outputs();
+    check_known("div_mod_o", $isunknown(div_mod_o));
+    check_known("chirp_start_o", $isunknown(chirp_start_o));
+    check_known("tx_en_o", $isunknown(tx_en_o));
+    check_known("adc_valid_o", $isunknown(adc_valid_o));
+    check_known("tx_phase_o", $isunknown(tx_phase_o));
+    check_known("irq_o", $isunknown(irq_o));
+    check_known("pready_o", $isunknown(pready_o));
+    check_known("pslverr_o", $isunknown(pslverr_o));
+    check_known("prdata_o", $isunknown(prdata_o));
   endfunction
 
-  final $display("XCHECK releases %0d clocks %0d unknown %0d", releases, clocks, unknowns);
+  `include "imf_gate_xcheck.svh"
 
 endmodule
 

@@ -1,4 +1,5 @@
 +incdir+${IMF_ROOT}/rtl
++incdir+${IMF_ROOT}/dv/gate
 ${IMF_ROOT}/rtl/imf_ifm_pkg.sv
 ${IMF_ROOT}/dv/gate/imf_gate_ram.sv
 ${IMF_ROOT}/dv/gate/asap7_macros.sv
