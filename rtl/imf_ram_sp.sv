@@ -22,7 +22,8 @@ module imf_ram_sp #(
   logic [Width-1:0] hold_q;
 
   // Map the shape to a macro
-  if (Depth == 256 && Width == 35) begin : g_256x64
+  // Pad narrower words into the 64-bit macro
+  if (Depth == 256 && Width > 32 && Width < 64) begin : g_256x64
     localparam int unsigned MacroW = 64;
     logic [MacroW-1:0] macro_wdata;
     logic [MacroW-1:0] macro_rd;
@@ -43,6 +44,15 @@ module imf_ram_sp #(
     // verilator lint_on UNUSEDSIGNAL
     assign unused_rd   = macro_rd[MacroW-1:Width];
     assign macro_rdata = macro_rd[Width-1:0];
+  end else if (Depth == 256 && Width == 64) begin : g_256x64_full
+    fakeram_256x64 u_macro (
+        .rd_out (macro_rdata),
+        .addr_in(addr_i),
+        .we_in  (we_i),
+        .wd_in  (wdata_i),
+        .clk    (clk_i),
+        .ce_in  (req_i)
+    );
   end else if (Depth == 256 && Width == 128) begin : g_256x128
     fakeram_256x128 u_macro (
         .rd_out (macro_rdata),
