@@ -7,8 +7,9 @@ and receive event on its PFD cycle, and learns a per-profile predistortion
 table from a delay-line beat signal. This document specifies everything that
 is visible at the ports and registers. It is complete enough to write a
 reference model from, and the testbench's model is written from it alone.
-The second block, the interference detection and repair block, is specified
-in its own part at the end, `Interference block`_.
+The second block, the interference detection and repair block, and the third,
+the cascade calibration engine, are specified in their own parts at the end,
+`Interference block`_ and `Cascade calibration engine`_.
 
 Clocking and reset
 ------------------
@@ -1493,3 +1494,710 @@ recommended settings. Detection and repair are off after reset. For normal
 use write ``CTRL`` = 0x10B (``detect_en``, ``repair_en`` and ``joint_en``,
 with a ``ref_clear`` for the first window), so that a set is masked when at
 least four streams flag it together.
+
+Cascade calibration engine
+--------------------------
+
+``imf_cpc_top`` is the third top level of the repository. A radar built from
+four transceivers has 16 transmitters, 16 receivers and 256 virtual channels,
+and each transmitter and receiver adds its own phase through the LO
+distribution, the package and the antenna. The engine measures the phase of
+every transmitter and receiver pair on a known reflection, splits it into one
+phase per transmitter and one per receiver, filters these over runs and puts
+out two corrections: an 8-bit code per transmitter, which the chirp
+controller adds to its phase words through ``tx_offset_i``, and an 18-bit
+phase per receiver, which the range processing downstream adds to its
+samples. Transmitter t and receiver r belong to transceiver floor(t / 4) and
+floor(r / 4), and channel (t, r) has the number c = 16 t + r. The engine has
+its own APB4 port and register map and shares the chirp controller's clock.
+The register header is ``sw/imf_cpc_regs.h``.
+
+Clock, reset and timing words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine runs on ``clk_i`` (480 MHz) with one asynchronous active-low reset
+``rst_ni``, released synchronously. As for the interference block, a signal
+*at edge t* is the value that a flop clocked by rising edge t captures, and a
+register that changes at edge t shows its new value at edge t + 1.
+
+While ``rst_ni`` is low, ``pready_o``, ``pslverr_o``, ``prdata_o``,
+``corr_update_o`` and ``irq_o`` are low, ``tx_offset_o`` and ``rx_phase_o``
+are zero, and no set is taken. After the reset every register holds its reset
+value, the engine is idle with no window open, no run armed and the frame
+record not valid, every filtered phase and acquired bit is zero and no result
+is pending. A reset in mid-run loses the run. The reset does not clear the
+RAMs: the reference table keeps what was written before it, and its content
+after power-up is undefined, so you write the whole table before the first
+run. The channel results hold the last finished solve, and are undefined
+after power-up and after a reset during a solve until the next solve
+finishes. The engine can be used from the first edge after the reset is
+released.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes and protection (not decoded)
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero outside a completing read
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error, ``pslverr_o`` valid with ``pready_o``
+   * - ``rx_valid_i``
+     - in
+     - 1
+     - an input set is present
+   * - ``rx_first_i``, ``rx_last_i``
+     - in
+     - 1
+     - first and last set of an ADC window, valid with ``rx_valid_i``
+   * - ``rx_data_i``
+     - in
+     - 256
+     - 16 samples, two's complement, receiver r in bits 16r+15:16r
+   * - ``rx_tx_i``
+     - in
+     - 16
+     - the window's transmitter-enable vector, valid with ``rx_first_i``
+   * - ``rx_frame_i``
+     - in
+     - 1
+     - set on the first window of a frame, valid with ``rx_first_i``
+   * - ``frame_start_i``
+     - in
+     - 1
+     - one-clock strobe from the chirp controller's ``frame_start_o``
+   * - ``tx_offset_o``
+     - out
+     - 128
+     - active transmitter codes, transmitter t in bits 8t+7:8t
+   * - ``rx_phase_o``
+     - out
+     - 288
+     - active receiver corrections, receiver r in bits 18r+17:18r, 2^18 to
+       the turn
+   * - ``corr_update_o``
+     - out
+     - 1
+     - high for one clock when new corrections become active
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the sticky flags enabled in ``IRQ_EN``, registered
+
+Every output is registered. The stream has no backpressure.
+
+The integrator carries ``rx_tx_i`` and ``rx_frame_i`` through the capture
+path beside the samples, so that they arrive with the window's first set. The
+chirp controller's ``tx_en_o`` for the window's chirp gives ``rx_tx_i``, and
+its frame start gives ``rx_frame_i``.
+
+Windows and takes
+~~~~~~~~~~~~~~~~~
+
+An ADC window starts with ``rx_first_i`` and ends with ``rx_last_i``, and its
+sets are numbered n = 0, 1, 2 and so on. A set with ``rx_valid_i`` high at
+edge t is judged in this order:
+
+#. When t is less than the last taken set plus 8, the set is not taken, its
+   marks and tags are ignored, and the overrun flag is set. When a window is
+   open and fewer than ``skip`` + ``len`` of its sets have been taken, the
+   window is *dropped*: it stays open, but adds nothing to any run.
+#. When ``rx_first_i`` is high, a window that is open is closed by framing
+   and the framing flag is set. The set is taken as set 0 of a new window with
+   the tags ``rx_tx_i`` and ``rx_frame_i``, and the window closes at once
+   when ``rx_last_i`` is high too.
+#. When ``rx_first_i`` is low and a window is open, the set is taken, and the
+   window closes when ``rx_last_i`` is high.
+#. When ``rx_first_i`` is low and no window is open, the set is not taken and
+   the framing flag is set.
+
+``rx_first_i``, ``rx_last_i`` and the tags are ignored while ``rx_valid_i``
+is low. Sets that are not taken leave every other state alone.
+
+Runs
+~~~~
+
+A run measures one frame. You arm a single run by writing 1 to
+``CTRL.start``, or set ``CTRL.cont`` for runs that repeat. The engine is in
+one of three states, idle, collect and solve, which ``STATUS.state`` shows.
+
+A run starts at the take of a set 0 with ``rx_frame_i`` high when the engine
+is idle, a run is armed or ``cont`` is set, and the frame record is valid (see
+"Corrections and frames"). At that edge the engine takes a snapshot of every
+setting and of the recorded codes, clears the armed bit and enters collect.
+The run uses its snapshot to the end. A write that completes at edge t - 1
+or earlier applies to a run that starts at edge t, and a later write applies
+to the next run.
+
+While the engine collects, every window is judged by its tags when its set 0
+is taken:
+
+* When ``rx_tx_i`` has exactly one bit set, for transmitter t, and t is
+  enabled in ``TX_MASK`` with fewer than ``chirps`` windows counted, the
+  window is a *measured window* of t.
+* When every enabled transmitter has ``chirps`` windows counted and
+  ``rx_tx_i`` has exactly the bit of ``ref_tx`` set, the window is the
+  *closing window*.
+* Any other window is *ignored* and counted in ``CNT_WINDOWS.ignored``.
+
+A measured or closing window *counts* at the take of its set ``skip`` +
+``len`` - 1, its last measured set, unless it has been dropped before. A
+window that closes before that set, by ``rx_last_i`` or by framing, or that
+is dropped, adds nothing and is counted in ``CNT_DROPS.windows``. A counted
+measured window adds one to its transmitter's count. When the closing window
+counts, the engine enters solve. Later sets of a counted window, and a
+refused set after its last measured set, change nothing. A window that is
+still open when its run ends counts nowhere.
+
+A run that is collecting ends without a result, sets the incomplete flag and
+counts in ``CNT_FAILS.incomplete`` when
+
+* a set 0 with ``rx_frame_i`` is taken. The engine becomes idle at that edge,
+  and the same set then starts the next run when one is due,
+* a write clears ``CTRL.cont`` while it is set. The run ends at the edge after
+  the write completes.
+
+A solve always finishes, and windows taken during it are not judged. In
+continuous mode a run therefore uses every second frame when its solve
+overlaps the next frame's first window. The *result edge* of a run is the edge
+at which its solve and tracking step end: every flag, counter, result
+register and the tracking state show the run's outcome from the edge after
+it, and the engine is idle from the result edge. The result edge comes at
+most 4,096 edges after the take of the closing window's last measured set.
+
+Measurement
+~~~~~~~~~~~
+
+Measured set m = n - ``skip`` (0 to ``len`` - 1) of a window is correlated
+with a reference that restarts in every window. The NCO phase is
+P = m x ``freq`` modulo 2^32, and its top 10 bits p = floor(P / 2^22) address
+the cosine tables
+
+    C[p] = round(32767 x cos(2 pi p / 1024)), S[p] = round(32767 x sin(2 pi p / 1024))
+
+rounded to the nearest integer (no value lies halfway). With ``win_en`` set,
+the Hann window uses W = m x ``win_step`` modulo 2^32, its top 10 bits
+i = floor(W / 2^22) and the table
+
+    H[i] = min(65535, round(32768 x (1 - cos(2 pi i / 1024))))
+
+so that H[512] = 65535. The reference of the set is then
+
+    c = floor(C[p] x H[i] / 2^16), s = floor(S[p] x H[i] / 2^16)
+
+and without the window c = C[p] and s = S[p]. You set ``win_step`` to
+round(2^32 / ``len``), so that the window spans the measured sets once.
+
+Each receiver r has a complex sum (I, Q) of two 48-bit two's complement
+words for the window. With x the sample of receiver r in the measured set,
+
+    I = I + x c, Q = Q - x s
+
+starting from zero at m = 0, which is the sum of x (c - j s), the range FFT's
+convention. A beat x = A cos(omega m + phi) at the NCO frequency therefore
+gives a sum of angle phi. A sample of a measured set with abs(x) >= ``clip``
+(with abs(-32768) = 32768) sets receiver r's clip bit for the window.
+
+When a measured window of transmitter t counts, its 16 sums and clip bits go
+to the *matrix*. For t's first counted window of the run the matrix word of
+channel (t, r) is set to the window's (I, Q, clip), and for later ones the
+sums are added modulo 2^48 and the clip bits ORed. Matrix words of
+transmitters that have no counted window in the run are not used. When the
+closing window counts, its sums and clip bits are kept apart for the motion
+check. The clip flag is set when a counted window has a clip bit set.
+
+The sums cannot overflow. A product is below 2^30 in magnitude, so 16
+windows of 4,096 sets stay below 2^46.
+
+Phase of a complex sum
+~~~~~~~~~~~~~~~~~~~~~~
+
+The solve turns each complex sum into an angle and a magnitude. The sum is
+first normalized: e is the smallest shift from 0 to 32 for which
+floor(I / 2^e) and floor(Q / 2^e) both lie in -32,768 to 32,767, and the
+16-bit words I' = floor(I / 2^e) and Q' = floor(Q / 2^e) go through the
+released CORDIC with its default parameters. Its arithmetic is given stage by
+stage in the linearity monitor's note, section "Phase and magnitude", and is
+restated here:
+
+#. Fold: for I' >= 0, (x, y, z) = (I', Q', 0); for I' < 0 and Q' >= 0,
+   (Q', -I', 2^21); for I' < 0 and Q' < 0, (-Q', I', 3 x 2^21).
+#. Normalize: L is the smaller of the two counts of redundant sign bits of I'
+   and Q' (the leading bits equal to bit 15, less one), at most 6, and
+   x = x x 2^(5 + L), y = y x 2^(5 + L).
+#. Iterate for i = 0 to 17: for y >= 0, x' = x + floor(y / 2^i),
+   y' = y - floor(x / 2^i), z' = z + A_i, otherwise x' = x - floor(y / 2^i),
+   y' = y + floor(x / 2^i), z' = z - A_i, with z modulo 2^23 and
+   A_i = round(atan(2^-i) x 2^23 / (2 pi)).
+#. Round: the angle is floor((z + 16) / 32) modulo 2^18, and the magnitude is
+   floor((floor(floor(x / 4) x 159,188 / 2^14) + 2^(6 + L)) / 2^(7 + L)).
+
+The channel's magnitude is M = magnitude x 2^e, and it passes the magnitude
+test when M >= ``MAG_MIN`` x 2^16.
+
+Solve
+~~~~~
+
+Wrapped differences use wrap(v), the value of v modulo 2^18 taken into
+-2^17 to 2^17 - 1, and phases are unsigned modulo 2^18.
+
+The *pivot mean* of a list of phases v_1 to v_k (k from 1 to 16, in the order
+given) is
+
+    p + floor((S x R_k + 2^23) / 2^24) modulo 2^18
+
+where p = v_1, S is the sum of wrap(v_j - p) over the list and
+R_k = round(2^24 / k). It averages wrapped phases near the first without a
+divider.
+
+Pass 1 takes every channel. For a transmitter enabled in the run's
+``TX_MASK`` it computes the angle and magnitude of the matrix word, the
+phase phi(t, r) = angle - ``REF[t][r]`` modulo 2^18, and the valid bit: the
+receiver is enabled in ``RX_MASK``, the clip bit is clear and the magnitude
+test passes. It writes phase, magnitude, exponent e, clip bit and valid bit to
+the channel's result. For a transmitter that is not enabled the result is all
+zero and not valid.
+
+Pass 2 finds the receiver phases. For receiver r the list holds
+d_t = phi(t, r) - phi(t, ``ref_rx``) modulo 2^18 over the transmitters t, in
+ascending order, for which both channels are valid. When the list is empty
+the receiver has no estimate. Otherwise b_r is its pivot mean, and
+b_(``ref_rx``) is zero whenever it exists.
+
+Pass 3 goes through the enabled transmitters in ascending order. The list of
+transmitter t holds e_r = phi(t, r) - b_r modulo 2^18 over the receivers r,
+in ascending order, whose channel is valid and which have an estimate. When
+the list is empty, t has no estimate. Otherwise a_t is its pivot mean, and
+every channel in the list has the residual abs(wrap(e_r - a_t)) (with
+abs(-2^17) = 2^17). The run's largest residual is the largest over all
+lists, or zero. Transmitter t's estimate is then
+A_t = a_t - a_(``ref_tx``) modulo 2^18, and no transmitter has an estimate
+when ``ref_tx`` has none.
+
+Motion uses the closing window. Its 16 sums go through the same normalize and
+CORDIC steps, and receiver r is valid in it under the same three tests. Over
+the receivers, in ascending order, that are valid in the closing window and in
+channel (``ref_tx``, r), the list holds
+angle_close(r) - angle(``ref_tx``, r) modulo 2^18, where both are the CORDIC
+angles before the reference table is subtracted. The motion is its pivot
+mean, taken as wrap(mean).
+
+The run's outcome follows in this order:
+
+#. A *reference fault* fails the run when ``ref_rx`` or ``ref_tx`` has no
+   estimate. Residual and motion are not judged.
+#. Otherwise a *residual fault* fails the run when the largest residual
+   exceeds ``resid_max``, and a *motion fault* fails it when the list of the
+   motion is empty or abs(motion) exceeds ``motion_max``. Both are judged,
+   and each sets its flag.
+
+A failed run changes no filtered phase, acquired bit, rejection count or
+correction. In every solved run, failed or not, the fault bits are written:
+a transmitter enabled in ``TX_MASK`` without an estimate, a receiver enabled
+in ``RX_MASK`` without an estimate, and a transceiver none of whose enabled
+receivers has a valid channel in pass 1 or none of whose enabled transmitters
+has one. A transceiver with nothing enabled is never faulted. The fault count
+does not depend on the references, so a dead transceiver that holds
+``ref_rx`` is still the only one named. The channel fault flag is set when a
+fault bit is set.
+
+Tracking and corrections
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps a filtered phase X and an acquired bit for each transmitter
+and receiver. X has 26 bits, 18 integer bits in units of 2^-18 turn and 8
+fraction bits, and is kept modulo 2^26. The sign s of the run is +1 with
+``tx_sign`` clear and -1 with it set.
+
+The estimates of a solved run are
+
+* for a transmitter with A_t, E_t = A_t - s x 2^10 x code_t modulo 2^18 when
+  ``tx_applied`` was set at the run's start, and E_t = A_t otherwise, with
+  code_t the transmitter's code in the run's frame record,
+* for a receiver with b_r, E_r = b_r.
+
+For each estimate whose acquired bit is set, D = wrap26(2^8 x E - X), the
+difference taken modulo 2^26 into -2^25 to 2^25 - 1. The *step guard* trips
+when any such abs(D) exceeds 2^8 x ``max_step``. Then:
+
+* When the guard trips and fewer than ``max_rejects`` runs in a row have been
+  rejected before this one, the run is rejected. Nothing changes but the
+  count of rejections in a row, which goes up by one, the step-rejected flag
+  and ``CNT_RUNS.rejected``.
+* When the guard trips otherwise, the run *reloads*: every estimate is loaded
+  as X = 2^8 x E with its acquired bit set, and the count of rejections in a
+  row becomes zero. The step-rejected flag is set too.
+* When the guard does not trip, every estimate whose acquired bit is clear is
+  loaded as X = 2^8 x E and its bit set, every other estimate moves X to
+  X + round(D / 2^``mu``) modulo 2^26, with round(v / 2^k) =
+  floor((v + 2^(k-1)) / 2^k) for k >= 1 and v for k = 0, and the count of
+  rejections in a row becomes zero.
+
+A transmitter or receiver without an estimate keeps X and its acquired bit.
+A run that is accepted or reloads counts in ``CNT_RUNS.accepted`` and writes
+the *pending* corrections from every X:
+
+* the code of transmitter t is floor((V + 2^17) / 2^18) modulo 256, with
+  V = -X modulo 2^26 for s = +1 and V = X for s = -1,
+* the phase of receiver r is floor((V + 2^7) / 2^8) modulo 2^18 with
+  V = -X modulo 2^26.
+
+Writing 1 to ``CTRL.clear`` sets every X, acquired bit and the count of
+rejections in a row to zero and the pending corrections to zero, at the edge
+after the write completes. A clear that would act during a solve waits for
+the result edge and acts there after the run's outcome: the run's flags and
+counters are reported, and its tracking update is replaced by the clear.
+
+Corrections and frames
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o`` change only at an edge f
+at which ``frame_start_i`` is high. At such an edge the engine
+
+* records the codes that ``tx_offset_o`` shows at edge f as the codes of the
+  frame, and sets the record-valid bit,
+* when corrections became pending at edge f - 1 or earlier, makes them
+  active: ``tx_offset_o`` and ``rx_phase_o`` show them, and
+  ``corr_update_o`` is high, from edge f + 1, and the applied flag is set.
+
+Corrections that become pending at edge f wait for the next ``frame_start_i``.
+Pending corrections written twice before a frame start are applied once, with
+the later values. The chirp controller samples ``tx_offset_i`` at the edge on
+which it raises ``frame_start_o``, one edge before the engine sees
+``frame_start_i``, so a change of the output never meets the sample.
+
+The record-valid bit is cleared by reset only. Because a capture path is
+shorter than a frame, the window that carries ``rx_frame_i`` belongs to the
+frame recorded last. After a reset in mid-frame no run starts until the next
+``frame_start_i``, because the frame in flight used codes that the engine no
+longer knows.
+
+Sticky flags and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - overrun
+     - a set is not taken because it came fewer than 8 edges after the last
+       taken set
+   * - 1
+     - framing
+     - a set comes while no window is open, or ``rx_first_i`` comes while a
+       window is open
+   * - 2
+     - clip
+     - a counted window has a clip bit set
+   * - 3
+     - incomplete
+     - a run ends without a result
+   * - 4
+     - reference fault
+     - a run fails for a reference without an estimate
+   * - 5
+     - channel fault
+     - a solved run writes a fault bit
+   * - 6
+     - residual
+     - a run fails for its largest residual
+   * - 7
+     - motion
+     - a run fails for its motion
+   * - 8
+     - step rejected
+     - the step guard trips (a rejected or reloaded run)
+   * - 9
+     - run done
+     - a run reaches its result edge, whatever its outcome
+   * - 10
+     - applied
+     - pending corrections become active
+
+The stream flags and the incomplete flag read 1 from at most 24 edges after
+the edge of their event, and the flags of a solved run from the edge after
+its result edge. Writing 1 to a bit of ``FLAGS`` clears it at the write's
+completion. When an event sets a flag at the edge at which a write clears
+it, the flag stays set. ``irq_o`` is high from one edge after a flag and its
+``IRQ_EN`` bit are both set until one edge after either is cleared.
+
+Counters count each event once, saturate at 65,535 and are cleared by reset
+and by ``CTRL.cnt_clear``. An event at the edge of the clear is lost.
+
+Bus
+~~~
+
+A register access takes exactly one wait state. With the setup phase at edge
+s, ``pready_o`` is low at edge s + 1 and high at edge s + 2, where the access
+completes. A read returns the register values at edge s + 1. A write changes
+the registers at edge s + 2, so they show the new value from edge s + 3, and
+a command bit acts at edge s + 3. An access to the reference table or the
+channel results takes three wait states and completes at edge s + 4.
+
+``pslverr_o`` is high with ``pready_o`` when the access fails, and then
+nothing changes. An access fails when it
+
+* addresses an unmapped word,
+* writes a read-only register or a channel result,
+* writes ``RUN`` with ``chirps`` of 0 or above 16, or ``MEAS`` with ``len``
+  below 64 or above 4,096,
+* addresses the reference table or the channel results while the engine
+  collects or solves.
+
+For the last rule the state at edge s + 1 decides. An access within 2 edges
+of a change between idle and another state may see either state, and an
+access that is let through completes normally, because a run that starts
+does not use either RAM for at least 64 sets.
+
+Writes honour ``pstrb_i`` byte by byte, and the range check applies to the
+register value that the write would leave. A write with ``pstrb_i`` = 0 to a
+writable register changes nothing and succeeds. Reserved bits read 0 and are
+ignored on writes. An access phase whose setup phase came before a reset is
+not answered.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - ``frame_start_i`` at the edge at which a result becomes pending
+     - the result waits for the next ``frame_start_i``; the record takes the
+       codes shown before
+   * - ``frame_start_i`` at the edge at which a clear acts
+     - pending corrections from before are applied, the record takes the
+       codes shown before, and the zero corrections of the clear wait for the
+       next ``frame_start_i``
+   * - a clear and a result edge at one edge, or a clear during a solve
+     - the run's outcome is reported, then the clear replaces its update
+   * - ``frame_start_i`` and a run start at one edge
+     - the run takes the record from before that edge
+   * - a set 0 with ``rx_frame_i`` while collecting
+     - the run ends incomplete, then the set may start the next run
+   * - a window whose last measured set counts at the edge a run ends by
+       ``CTRL.cont``
+     - the run ends first, the window adds nothing
+   * - ``rx_first_i`` and ``rx_last_i`` on one set
+     - a window of one set (after a framing close of an open window)
+   * - a set fewer than 8 edges after the last take, before a window's last
+       measured set
+     - not taken, overrun flag, the window is dropped
+   * - the same after the last measured set
+     - not taken, overrun flag, the window still counts
+   * - ``CTRL.start`` while a run collects or solves
+     - arms one more run, which starts at the first frame that finds the
+       engine idle
+   * - a setting written during a run
+     - the run keeps its snapshot, the next run uses the new value
+   * - a table access on the edges around a run start or a result edge
+     - taken or refused as the state at edge s + 1 gives, with 2 edges of
+       freedom
+   * - ``CTRL.cnt_clear`` at an event's edge
+     - the counter reads zero afterwards
+   * - an event setting a flag and a write clearing it at one edge
+     - the flag stays set
+
+Register map
+~~~~~~~~~~~~
+
+All registers are 32 bits. Fields are listed from bit 0. RW fields reset to
+the value given, others to zero. Phases are in units of 2^-18 turn
+(728.2 per degree).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 64
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 0x43504301
+   * - 0x004
+     - CTRL
+     - RW
+     - 0 ``start`` (write 1 arms a run, reads 1 while armed); 1 ``cont``; 2
+       ``tx_applied``; 8 ``clear`` (write 1, reads 0); 9 ``cnt_clear`` (write
+       1, reads 0)
+   * - 0x008
+     - STATUS
+     - RO
+     - 1:0 ``state`` (0 idle, 1 collect, 2 solve); 2 a run is armed; 3 the
+       frame record is valid; 4 corrections are pending; 5 a window is open;
+       11:8 rejections in a row
+   * - 0x00C
+     - FLAGS
+     - W1C
+     - 10:0, one bit per flag
+   * - 0x010
+     - IRQ_EN
+     - RW
+     - 10:0, one enable per flag
+   * - 0x014
+     - MASK
+     - RW
+     - 15:0 ``TX_MASK`` (reset 0xFFFF); 31:16 ``RX_MASK`` (reset 0xFFFF)
+   * - 0x018
+     - RUN
+     - RW
+     - 3:0 ``ref_tx``; 7:4 ``ref_rx``; 12:8 ``chirps``, 1 to 16 (reset 1);
+       18:16 ``mu``, 0 to 7 (reset 1); 20 ``tx_sign``; 21 ``win_en`` (reset 1)
+   * - 0x01C
+     - MEAS
+     - RW
+     - 11:0 ``skip`` (reset 0); 28:16 ``len``, 64 to 4,096 (reset 1,024)
+   * - 0x020
+     - FREQ
+     - RW
+     - 31:0 ``freq``, 2^32 to the set rate
+   * - 0x024
+     - WIN_STEP
+     - RW
+     - 31:0 ``win_step`` (reset 0x00400000)
+   * - 0x028
+     - CLIP
+     - RW
+     - 15:0 ``clip`` (reset 32,767)
+   * - 0x02C
+     - MAG_MIN
+     - RW
+     - 31:0 ``MAG_MIN`` (reset 0)
+   * - 0x030
+     - RESID_MAX
+     - RW
+     - 16:0 ``resid_max`` (reset 2,185, 3.0 degrees)
+   * - 0x034
+     - MOTION_MAX
+     - RW
+     - 16:0 ``motion_max`` (reset 1,456, 2.0 degrees)
+   * - 0x038
+     - STEP
+     - RW
+     - 16:0 ``max_step`` (reset 21,845, 30 degrees); 27:24 ``max_rejects``
+       (reset 3)
+   * - 0x040
+     - FAULT
+     - RO
+     - 15:0 transmitter faults; 31:16 receiver faults, of the last solve
+   * - 0x044
+     - CHIP_FAULT
+     - RO
+     - 3:0 transceiver faults of the last solve
+   * - 0x048
+     - ACQUIRED
+     - RO
+     - 15:0 transmitters; 31:16 receivers
+   * - 0x04C
+     - RESID
+     - RO
+     - 17:0 largest residual of the last solve
+   * - 0x050
+     - MOTION
+     - RO
+     - 17:0 motion of the last solve, two's complement; 31 the motion list was
+       not empty
+   * - 0x060
+     - CNT_RUNS
+     - RO
+     - 15:0 ``accepted`` (with reloads); 31:16 ``rejected``
+   * - 0x064
+     - CNT_FAILS
+     - RO
+     - 15:0 ``failed`` (reference, residual or motion); 31:16 ``incomplete``
+   * - 0x068
+     - CNT_WINDOWS
+     - RO
+     - 15:0 ``counted`` (measured and closing); 31:16 ``ignored``
+   * - 0x06C
+     - CNT_DROPS
+     - RO
+     - 15:0 ``windows`` short, framed or dropped; 31:16 ``overrun`` sets
+   * - 0x070 + 4w
+     - CODES w (w = 0 to 3)
+     - RO
+     - the active codes of transmitters 4w to 4w + 3, transmitter 4w + b in
+       bits 8b+7:8b
+   * - 0x080 + 4w
+     - RECORD w (w = 0 to 3)
+     - RO
+     - the recorded codes of the last frame, as ``CODES``
+   * - 0x100 + 4t
+     - FILT_TX t
+     - RO
+     - 25:0 X of transmitter t
+   * - 0x140 + 4r
+     - FILT_RX r
+     - RO
+     - 25:0 X of receiver r
+   * - 0x180 + 4t
+     - EST_TX t
+     - RO
+     - 17:0 E_t of the last solve; 31 E_t exists
+   * - 0x1C0 + 4r
+     - EST_RX r
+     - RO
+     - 17:0 E_r of the last solve; 31 E_r exists
+   * - 0x400 + 4c
+     - REF c (c = 16 t + r)
+     - RW, idle only
+     - 17:0 ``REF[t][r]``
+   * - 0x800 + 8c
+     - RESULT c, word 0
+     - RO, idle only
+     - 17:0 phi(t, r); 30 clip; 31 valid
+   * - 0x804 + 8c
+     - RESULT c, word 1
+     - RO, idle only
+     - 16:0 CORDIC magnitude; 29:24 exponent e
+
+``EST_TX`` and ``EST_RX`` hold the estimates of every solved run, failed runs
+included, with the bit 31 clear where the solve found none. Only a run that
+did not fail uses them for tracking.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+The reset values of ``RUN``, ``RESID_MAX``, ``MOTION_MAX`` and ``STEP`` are
+the recommended settings: one chirp per transmitter, ``mu`` = 1 and a step
+guard of 30 degrees with three rejections before a reload. For a frame of
+ADC windows of N sets with the reflector's beat at f_b and the set rate f_s,
+set ``skip`` and ``len`` so that the measured sets lie inside the window,
+``freq`` = round(2^32 f_b / f_s) and ``win_step`` = round(2^32 / ``len``),
+and set ``MAG_MIN`` to a quarter of the magnitude that the calibration
+target gives, so that a dead receiver fails the magnitude test.
