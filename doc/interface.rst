@@ -1945,8 +1945,8 @@ Sticky flags and interrupt
      - pending corrections become active
 
 The stream flags and the incomplete flag read 1 from at most 24 edges after
-the edge of their event, and the flags of a solved run from the edge after
-its result edge. Writing 1 to a bit of ``FLAGS`` clears it at the write's
+the edge of their event. The flags of a solved run are set after the closing
+window counts and read 1 from the edge after the result edge at the latest. Writing 1 to a bit of ``FLAGS`` clears it at the write's
 completion. When an event sets a flag at the edge at which a write clears
 it, the flag stays set. ``irq_o`` is high from one edge after a flag and its
 ``IRQ_EN`` bit are both set until one edge after either is cleared.

@@ -139,6 +139,7 @@ module imf_cpc_top
       .run_i        (run),
       .result_i     (result),
       .cmd_i        (cmd),
+      .state_i      (status.state),
       .frame_start_i(frame_start_i),
       .tx_offset_o  (tx_offset_o),
       .rx_phase_o   (rx_phase_o),
