@@ -1673,7 +1673,9 @@ is dropped, adds nothing and is counted in ``CNT_DROPS.windows``. A counted
 measured window adds one to its transmitter's count. When the closing window
 counts, the engine enters solve. Later sets of a counted window, and a
 refused set after its last measured set, change nothing. A window that is
-still open when its run ends counts nowhere.
+still open when its run ends by ``CTRL.cont`` counts nowhere. A set 0 with
+``rx_frame_i`` first closes the open window by framing, so an uncounted
+measured window closed that way is counted as dropped before its run ends.
 
 A run that is collecting ends without a result, sets the incomplete flag and
 counts in ``CNT_FAILS.incomplete`` when
@@ -1688,7 +1690,9 @@ continuous mode a run therefore uses every second frame when its solve
 overlaps the next frame's first window. The *result edge* of a run is the edge
 at which its solve and tracking step end: every flag, counter, result
 register and the tracking state show the run's outcome from the edge after
-it, and the engine is idle from the result edge. The result edge comes at
+it. The state register changes at the result edge, so a set 0 taken at
+that edge is judged as during the solve and cannot start a run, and the
+engine is idle from the edge after it. The result edge comes at
 most 4,096 edges after the take of the closing window's last measured set.
 
 Measurement
