@@ -22,7 +22,7 @@ Units
    * - ``imf_regs``
      - APB4 slave, shadow and active configuration, commit, sticky flags,
        interrupt, table fetch for the sequencer
-     - chirp table (two 256 x 35 RAMs), phase codes (two 256 x 128 RAMs)
+     - chirp table (two 256 x 40 RAMs), phase codes (two 256 x 128 RAMs)
    * - ``imf_seq``
      - sync capture, frame and chirp sequencing, commit timing, the event
        record
@@ -95,6 +95,14 @@ bits and the TX mask are too wide for the delay line. The sequencer parks them
 in a holding register at the lead chirp start, and ``imf_evt`` copies them when
 the delayed chirp start arrives. The shortest chirp is 136 PFD cycles, far
 longer than D, so the holding register is never overwritten early.
+
+A chirp entry with ``tx_sel_en`` narrows the profile's TX mask to transmitter
+``tx_sel`` in the preparation pipeline, so the holding register and
+``imf_evt`` carry the final mask. ``imf_evt`` also samples ``tx_offset_i`` at a
+frame's first output chirp start and adds the codes to every phase word of the
+frame as it loads ``tx_phase_o``. The first chirp needs the value sampled at
+that very edge, so the add sits in front of the pin register rather than in
+the lead timeline.
 
 The sync pin is synchronized and its arrival phase within the PFD cycle is
 carried alongside, so the sequencer knows the output cycle P in which the pin
@@ -201,4 +209,4 @@ given.
    * - bus before calibration on the bank RAMs
      - bus accesses keep a short bound, while an update tolerates the stall
    * - chirp entries written through a staging register
-     - the entry is 35 bits wide and the RAM has no write mask
+     - the entry is 40 bits wide and the RAM has no write mask

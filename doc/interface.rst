@@ -24,13 +24,15 @@ divider's reference edge. A *PFD edge* is a rising edge of ``clk_i`` at which
 to PFD edge n+1, so it contains three rising edges: PFD edge n and the two
 edges after it. Every PFD-rate output (``div_mod_o``, ``chirp_start_o``,
 ``tx_en_o``, ``adc_valid_o``, ``tx_phase_o``) is registered and changes only
-at PFD edges.
+at PFD edges. ``frame_start_o`` is a registered one-clock strobe: it rises at a
+PFD edge and falls at the next rising edge of ``clk_i``.
 
 While ``rst_ni`` is low:
 
 * ``pready_o`` and ``pslverr_o`` are low and no transfer is accepted,
-* ``chirp_start_o``, ``tx_en_o``, ``adc_valid_o``, ``tx_phase_o`` and
-  ``irq_o`` are low,
+* ``chirp_start_o``, ``frame_start_o``, ``tx_en_o``, ``adc_valid_o``,
+  ``tx_phase_o`` and ``irq_o`` are low,
+* the held phase corrections are zero (see `Phase corrections`_),
 * ``div_mod_o`` is 118, the integer part of the ``PARK`` reset value,
 * no monitor sample is taken.
 
@@ -105,6 +107,11 @@ Ports
      - in
      - 16
      - beat sample, two's complement
+   * - ``tx_offset_i``
+     - in
+     - 128
+     - phase corrections, 16 codes of 8 bits, transmitter t in bits 8t+7:8t,
+       sampled once per frame
    * - ``div_mod_o``
      - out
      - 8
@@ -113,10 +120,15 @@ Ports
      - out
      - 1
      - high for the first PFD cycle of every chirp
+   * - ``frame_start_o``
+     - out
+     - 1
+     - high for the first clock of the first PFD cycle of every frame
    * - ``tx_en_o``
      - out
      - 16
-     - transmitter enables, the profile's TX mask during the ramp
+     - transmitter enables, the profile's TX mask during the ramp, or one
+       transmitter of it
    * - ``adc_valid_o``
      - out
      - 1
@@ -124,7 +136,8 @@ Ports
    * - ``tx_phase_o``
      - out
      - 128
-     - 16 phase words of 8 bits, transmitter t in bits 8t+7:8t
+     - 16 phase words of 8 bits, transmitter t in bits 8t+7:8t, each the
+       phase code plus the frame's correction
    * - ``irq_o``
      - out
      - 1
@@ -181,15 +194,62 @@ Event outputs
      - High during
    * - ``chirp_start_o``
      - the first idle cycle of every chirp
+   * - ``frame_start_o``
+     - the first clock of the first idle cycle of a frame's first chirp, that
+       is one clock from the PFD edge at which ``chirp_start_o`` rises for that
+       chirp
    * - ``tx_en_o``
      - ramp cycles (k from 0 to ``ramp_len - 1``), equal to the profile's
-       ``tx_mask``, zero elsewhere
+       ``tx_mask``, or with the entry's ``tx_sel_en`` set to ``tx_mask`` AND
+       the one-hot of ``tx_sel``, zero elsewhere
    * - ``adc_valid_o``
      - ramp cycles with ``adc_start <= k < adc_start + adc_len`` and
        ``k < ramp_len``
    * - ``tx_phase_o``
-     - changes at each chirp start to the chirp's phase-code entry, and holds
-       between chirps and after a frame
+     - changes at each chirp start to the chirp's phase-code entry plus the
+       frame's phase corrections, and holds between chirps and after a frame
+
+``frame_start_o`` is high in no other clock. A frame has exactly one, also a
+frame of one chirp, and ``frame_start_o`` is never high without
+``chirp_start_o``.
+
+Single-transmitter chirps
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A chirp entry can narrow the profile's TX mask to one transmitter. With the
+entry's ``tx_sel_en`` set, ``tx_en_o`` during the ramp of that chirp is the
+profile's ``tx_mask`` AND the one-hot of ``tx_sel`` (bit ``tx_sel`` alone). It
+is therefore zero for the whole chirp when the profile's mask bit ``tx_sel`` is
+clear. With ``tx_sel_en`` clear, ``tx_en_o`` is the profile's ``tx_mask``. So
+16 entries of one profile, with ``tx_sel`` 0 to 15, give a time-division MIMO
+frame over all 16 transmitters.
+
+Phase corrections
+~~~~~~~~~~~~~~~~~
+
+``tx_offset_i`` carries one 8-bit correction code C[t] per transmitter, in the
+layout of ``tx_phase_o``, for example from a phase calibration engine. The
+controller samples it once per frame, at the rising edge of ``clk_i`` at which
+``frame_start_o`` becomes 1. That edge captures the value you drive on
+``tx_offset_i`` in the clock just before it, so present the codes of a frame
+no later than the clock before its first chirp start. The rest of the time
+``tx_offset_i`` is ignored.
+
+For every chirp of the frame, the first included, transmitter t's phase word
+is
+
+  ``tx_phase_o``\ [8t+7:8t] = (P[t] + C[t]) mod 256
+
+where P[t] is transmitter t's word in the chirp's phase-code entry and C[t] the
+sampled code. The addition wraps per transmitter and carries nothing into the
+next one. The first chirp's phase words appear at the same PFD edge as the
+sample is taken, so one frame always uses one set of codes. The sample is held
+until the next frame's first chirp start, also after the frame ends, so
+``tx_phase_o`` keeps the corrected word of the last chirp between frames. Each
+frame uses its own sample, taken at its own first chirp start.
+
+Reset clears the held codes to zero. With ``tx_offset_i`` at zero,
+``tx_phase_o`` equals the chirp's phase-code entry.
 
 Sync and arming
 ~~~~~~~~~~~~~~~
@@ -1018,9 +1078,37 @@ Profile words
 Chirp and phase-code entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A chirp entry has two words. Word 0 holds ``offset`` (15:0, signed, in units
-of 2^16 FCW LSB), ``jitter`` (23:16, idle cycles added) and ``pcode``
-(31:24, phase-code index). Word 1 holds ``profile`` (2:0).
+A chirp entry has two words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - ``offset``, signed, in units of 2^16 FCW LSB
+   * - 0
+     - 23:16
+     - ``jitter``, idle cycles added
+   * - 0
+     - 31:24
+     - ``pcode``, phase-code index
+   * - 1
+     - 2:0
+     - ``profile``
+   * - 1
+     - 7:4
+     - ``tx_sel``, transmitter index 0 to 15
+   * - 1
+     - 8
+     - ``tx_sel_en``, 1 to enable transmitter ``tx_sel`` alone (see
+       `Single-transmitter chirps`_)
+
+The other bits of word 1 (3 and 31:9) are reserved. Writes ignore them and
+reads return 0.
 
 A phase-code entry has four words. Word w holds the phase words of
 transmitters 4w to 4w+3, transmitter 4w+b in bits 8b+7:8b.

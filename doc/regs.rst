@@ -25,7 +25,7 @@ Structure
      - ``CTRL``, the commit lock, arm and its deferral to the apply, the
        active frame settings, the sticky flags and the interrupt
    * - ``imf_regs_tab``
-     - the two chirp RAMs (256 x 35), the two phase-code RAMs (256 x 128),
+     - the two chirp RAMs (256 x 40), the two phase-code RAMs (256 x 128),
        their staging registers, the role bit and the sequencer's fetch port
    * - ``imf_ram_sp``
      - the single-port RAM wrapper, used here and by the predistortion and
@@ -225,9 +225,9 @@ defined, for synthesis only, it maps to a macro of the platform.
    * - Depth x Width
      - Macro
      - Unused bits
-   * - 256 x 35
+   * - 256 x 40
      - ``fakeram_256x64``
-     - 29, written as zero
+     - 24, written as zero
    * - 256 x 128
      - ``fakeram_256x128``
      - none

@@ -36,6 +36,23 @@ The event unit holds a shift register of ``LeadD`` records. The pins are
 registered from the second-to-last stage at the same edge that loads the last
 stage, so ``out_rec_o``, ``chirp_start_o``, ``tx_en_o``, ``adc_valid_o`` and
 ``tx_phase_o`` all change at PFD edge n and describe output cycle n.
+``frame_start_o`` rises at the same edge when the record starts a frame, and
+falls at the next clock edge.
+
+Phase corrections
+-----------------
+
+At the PFD edge that loads a frame's first chirp start into the pins, the
+event unit captures ``tx_offset_i`` into its correction register, and at every
+chirp start it loads ``tx_phase_o`` with the sum of the phase-code holding
+register and the corrections, byte by byte modulo 256. The first chirp of a
+frame takes the corrections straight from ``tx_offset_i``, later chirps from
+the correction register. Both sums are 8-bit adds beside each other, chosen by
+the record's ``frame_start`` bit, so the pin register keeps its PFD-edge timing
+and the path from ``tx_offset_i`` is one 8-bit add and two selects. The
+correction register resets to zero and changes only at a frame's first chirp
+start. Assertions check that ``frame_start_o`` comes only with a rising
+``chirp_start_o`` and that the correction register is stable in between.
 
 Chirp and frame state
 ---------------------
@@ -51,7 +68,8 @@ increment per cycle. ``frame_end`` marks the last return cycle of the last
 chirp, and ``adc`` opens and closes on equal indices as well.
 
 Each chirp start loads the chirp context (``ctx_o``), the phase-code holding
-register and the TX mask holding register. The shortest chirp (64 + 64 + 8
+register and the TX mask holding register. The TX mask held is already
+narrowed by the entry's ``tx_sel_en`` and ``tx_sel``. The shortest chirp (64 + 64 + 8
 cycles) is far longer than ``LeadD``, so the event unit always copies the
 holding registers before the next chirp start overwrites them. Assertions in
 both units check this spacing.
@@ -87,7 +105,8 @@ set:
      - select the entry's profile
    * - 2
      - add idle and jitter, add start and offset, clamp ramp and return, add
-       ``adc_start`` and ``adc_len``
+       ``adc_start`` and ``adc_len``, AND the TX mask with the one-hot of
+       ``tx_sel`` when ``tx_sel_en`` is set
    * - 3
      - clamp idle, saturate S, place the ends of ramp and return, bound the ADC
        window by the ramp
