@@ -14,6 +14,7 @@ package imf_pkg;
   localparam int unsigned NumPcodes = 256;
   localparam int unsigned PcodeIdxW = $clog2(NumPcodes);
   localparam int unsigned NumTx = 16;
+  localparam int unsigned TxIdxW = $clog2(NumTx);
   localparam int unsigned PhaseW = 8;
   localparam int unsigned PcodeW = NumTx * PhaseW;
   localparam int unsigned LenW = 16;
@@ -190,12 +191,18 @@ package imf_pkg;
 
   // Chirp table entry
   typedef struct packed {
+    logic                      tx_sel_en;
+    logic [TxIdxW-1:0]         tx_sel;
     logic [ProfileW-1:0]       profile;
     logic signed [OffsetW-1:0] offset;
     logic [JitterW-1:0]        jitter;
     logic [PcodeIdxW-1:0]      pcode;
   } imf_chirp_t;
   localparam int unsigned ChirpW = $bits(imf_chirp_t);
+
+  // Chirp entry word 1 field positions
+  localparam int unsigned ChirpTxSelLsb = 4;
+  localparam int unsigned ChirpTxSelEnBit = 8;
 
   // Frame configuration
   typedef struct packed {

@@ -174,7 +174,9 @@ module imf_regs_tab
 
   // Assemble the entries
   always_comb begin
-    bus_chirp_wdata.profile = bus_wdata_i[ProfileW-1:0];
+    bus_chirp_wdata.tx_sel_en = bus_wdata_i[ChirpTxSelEnBit];
+    bus_chirp_wdata.tx_sel    = bus_wdata_i[ChirpTxSelLsb+:TxIdxW];
+    bus_chirp_wdata.profile   = bus_wdata_i[ProfileW-1:0];
     bus_chirp_wdata.offset  = stage_chirp_q[15:0];
     bus_chirp_wdata.jitter  = stage_chirp_q[23:16];
     bus_chirp_wdata.pcode   = stage_chirp_q[31:24];
@@ -205,7 +207,9 @@ module imf_regs_tab
       if (bus_pcode_i) begin
         bus_rdata_o = bus_pcode_rdata[bus_word_i*ApbDataW+:ApbDataW];
       end else if (bus_word_i[0]) begin
-        bus_rdata_o[ProfileW-1:0] = bus_chirp_rdata.profile;
+        bus_rdata_o[ProfileW-1:0]          = bus_chirp_rdata.profile;
+        bus_rdata_o[ChirpTxSelLsb+:TxIdxW] = bus_chirp_rdata.tx_sel;
+        bus_rdata_o[ChirpTxSelEnBit]       = bus_chirp_rdata.tx_sel_en;
       end else begin
         bus_rdata_o = {bus_chirp_rdata.pcode, bus_chirp_rdata.jitter, bus_chirp_rdata.offset};
       end

@@ -39,6 +39,9 @@ module imf_seq_prep
   logic         [ ProfileW-1:0] p1_profile_q;
   logic signed  [  OffsetW-1:0] p1_offset_q;
   logic         [  JitterW-1:0] p1_jitter_q;
+  logic                         p1_tx_sel_en_q;
+  logic         [   TxIdxW-1:0] p1_tx_sel_q;
+  logic         [    NumTx-1:0] p1_tx_keep;
   imf_profile_t                 p1_prof_q;
   logic         [ ProfileW-1:0] p2_profile_q;
   logic         [       LenW:0] p2_idle_sum_q;
@@ -89,15 +92,28 @@ module imf_seq_prep
   // Register the entry and its profile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_profile_q <= '0;
-      p1_offset_q  <= '0;
-      p1_jitter_q  <= '0;
-      p1_prof_q    <= '0;
+      p1_profile_q   <= '0;
+      p1_offset_q    <= '0;
+      p1_jitter_q    <= '0;
+      p1_tx_sel_en_q <= 1'b0;
+      p1_tx_sel_q    <= '0;
+      p1_prof_q      <= '0;
     end else begin
-      p1_profile_q <= entry_i.profile;
-      p1_offset_q  <= entry_i.offset;
-      p1_jitter_q  <= entry_i.jitter;
-      p1_prof_q    <= prof_sel;
+      p1_profile_q   <= entry_i.profile;
+      p1_offset_q    <= entry_i.offset;
+      p1_jitter_q    <= entry_i.jitter;
+      p1_tx_sel_en_q <= entry_i.tx_sel_en;
+      p1_tx_sel_q    <= entry_i.tx_sel;
+      p1_prof_q      <= prof_sel;
+    end
+  end
+
+  // Keep one transmitter when the entry selects it
+  always_comb begin
+    p1_tx_keep = '1;
+    if (p1_tx_sel_en_q) begin
+      p1_tx_keep = '0;
+      p1_tx_keep[p1_tx_sel_q] = 1'b1;
     end
   end
 
@@ -146,7 +162,7 @@ module imf_seq_prep
       p2_adc_start_q <= p1_prof_q.adc_start;
       p2_adc_end_q <= {1'b0, p1_prof_q.adc_start} + StopW'(p1_prof_q.adc_len);
       p2_adc_len_zero_q <= p1_prof_q.adc_len == '0;
-      p2_tx_mask_q <= p1_prof_q.tx_mask;
+      p2_tx_mask_q <= p1_prof_q.tx_mask & p1_tx_keep;
     end
   end
 
@@ -270,5 +286,7 @@ module imf_seq_prep
   assign unused_fields = ^{entry_i.pcode, p1_prof_q.pd_en, p1_prof_q.pd_step};
 
   `IMF_ASSERT_KNOWN(PrepKnown_A, ready_o)
+  `IMF_ASSERT(TxMaskNarrowed_A, (p2_tx_mask_q & ~$past(p1_prof_q.tx_mask)) == '0)
+  `IMF_ASSERT(TxSelOne_A, $past(p1_tx_sel_en_q) |-> $onehot0(p2_tx_mask_q))
 
 endmodule
