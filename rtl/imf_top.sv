@@ -25,14 +25,20 @@ module imf_top
     input logic [SampleW-1:0] mon_i_i,
     input logic [SampleW-1:0] mon_q_i,
 
+    // Phase corrections
+    input logic [PcodeW-1:0] tx_offset_i,
+
     // Divider and events
     output logic [  ModW-1:0] div_mod_o,
     output logic              chirp_start_o,
+    output logic              frame_start_o,
     output logic [ NumTx-1:0] tx_en_o,
     output logic              adc_valid_o,
     output logic [PcodeW-1:0] tx_phase_o,
     output logic              irq_o
 );
+
+  `include "imf_assert.svh"
 
   // Configuration
   imf_profile_t    [NumProfiles-1:0] prof;
@@ -231,8 +237,10 @@ module imf_top
       .rec_i         (seq_rec),
       .hold_pcode_i  (hold_pcode),
       .hold_tx_mask_i(hold_tx_mask),
+      .tx_offset_i   (tx_offset_i),
       .out_rec_o     (out_rec),
       .chirp_start_o (chirp_start_o),
+      .frame_start_o (frame_start_o),
       .tx_en_o       (tx_en_o),
       .adc_valid_o   (adc_valid_o),
       .tx_phase_o    (tx_phase_o),
@@ -272,5 +280,8 @@ module imf_top
       .flag_conv_o   (cal_conv),
       .flag_pass_o   (cal_pass)
   );
+
+  // Enable only transmitters of the running profile's mask
+  `IMF_ASSERT(TxEnInProfileMask_A, (tx_en_o & ~prof[out_rec.profile].tx_mask) == '0)
 
 endmodule
