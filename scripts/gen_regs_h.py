@@ -77,6 +77,8 @@ FIELDS = [
     ("Chirp0", "jitter", 16, 23, "JitterW"),
     ("Chirp0", "pcode", 24, 31, "PcodeIdxW"),
     ("Chirp1", "profile", 0, 2, "ProfileW"),
+    ("Chirp1", "tx_sel", 4, 7, "TxIdxW"),
+    ("Chirp1", "tx_sel_en", 8, 8, None),
     ("Pdtab", "entry", 0, 17, "PdW"),
 ]
 

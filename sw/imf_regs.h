@@ -187,6 +187,10 @@
 #define IMF_CHIRP_W0_PCODE_MASK            0xFF000000u
 #define IMF_CHIRP_W1_PROFILE_SHIFT         0u
 #define IMF_CHIRP_W1_PROFILE_MASK          0x00000007u
+#define IMF_CHIRP_W1_TX_SEL_SHIFT          4u
+#define IMF_CHIRP_W1_TX_SEL_MASK           0x000000F0u
+#define IMF_CHIRP_W1_TX_SEL_EN_SHIFT       8u
+#define IMF_CHIRP_W1_TX_SEL_EN_MASK        0x00000100u
 #define IMF_PDTAB_ENTRY_SHIFT              0u
 #define IMF_PDTAB_ENTRY_MASK               0x0003FFFFu
 
