@@ -13,6 +13,12 @@ package imf_model_pkg;
   localparam int CalOutsideApply = 4;
   localparam int MonFlagSlack = 4;
 
+  // Word 1 bits of a chirp entry that are not reserved, and the select fields in the 64-bit entry
+  localparam bit [31:0] ChirpWord1Mask = (32'(1) << ProfileW) - 1 |
+      ((32'(1) << TxIdxW) - 1) << ChirpTxSelLsb | 32'(1) << ChirpTxSelEnBit;
+  localparam int unsigned ChirpSelLsb = 32 + ChirpTxSelLsb;
+  localparam int unsigned ChirpSelEnBit = 32 + ChirpTxSelEnBit;
+
   // Latest engine swap request of an update after the ramp end of its pass, in clocks: the
   // monitor and event delay (27), drain (2), division (49), root (25), decision (1), the update
   // bound of the specification (900) and the report register (1), inside the specification's
@@ -111,6 +117,8 @@ package imf_model_pkg;
     longint adc_start;
     longint adc_len;
     bit [NumTx-1:0] tx_mask;
+    bit tx_sel_en;
+    int unsigned tx_sel;
     bit pd_en;
     bit pd_bank;
     longint pd_step;
@@ -125,10 +133,12 @@ package imf_model_pkg;
 
     function string describe();
       return $sformatf(
-          "chirp %0d entry %0d profile %0d lead %0d idle %0d ramp %0d return %0d S 0x%0h next 0x%0h",
+          "chirp %0d entry %0d profile %0d select %0d/%0d lead %0d idle %0d ramp %0d return %0d S 0x%0h next 0x%0h",
           number,
           entry,
           profile,
+          tx_sel_en,
+          tx_sel,
           lead_start,
           idle_len,
           ramp_len,
@@ -237,6 +247,8 @@ package imf_model_pkg;
 
     // Events and output timeline
     bit [PcodeW-1:0] phase_hold;
+    bit [PcodeW-1:0] offset_held;
+    longint unsigned offsets_taken;
     imf_expect_t ring[RingSize];
     longint last_lead;
     longint unsigned frame_ctr;
@@ -381,6 +393,8 @@ package imf_model_pkg;
       seed_value = '0;
 
       phase_hold = '0;
+      offset_held = '0;
+      offsets_taken = 0;
       foreach (ring[i]) ring[i] = '{phase: PhaseOff, default: 0};
       last_lead = -1;
       frame_ctr = 0;
@@ -497,7 +511,10 @@ package imf_model_pkg;
       c.ret_step = longint'(active_prof[p][4]);
       c.adc_start = longint'(active_prof[p][5][15:0]);
       c.adc_len = longint'(active_prof[p][5][31:16]);
+      c.tx_sel_en = entry[ChirpSelEnBit];
+      c.tx_sel = entry[ChirpSelLsb+:TxIdxW];
       c.tx_mask = active_prof[p][6][15:0];
+      if (c.tx_sel_en) c.tx_mask &= NumTx'(1) << c.tx_sel;
       c.pd_en = active_prof[p][6][16];
       c.pd_step = longint'(active_prof[p][7]);
       if (!pcode_known[table_active][entry[31:24]])
@@ -1301,6 +1318,35 @@ package imf_model_pkg;
       return ring[lead%RingSize];
     endfunction
 
+    // Add the codes per transmitter, modulo 256
+    function bit [PcodeW-1:0] add_offsets(bit [PcodeW-1:0] words, bit [PcodeW-1:0] offsets);
+      bit [PcodeW-1:0] sum;
+      for (int t = 0; t < NumTx; t++) sum[PhaseW*t+:PhaseW] = words[PhaseW*t+:PhaseW] + offsets[PhaseW*t+:PhaseW];
+      return sum;
+    endfunction
+
+    // Take the offset codes at the PFD edge of output cycle n when a frame's first chirp starts
+    // there. The bench hands over the value that tx_offset_i has just before that edge.
+    function void offset_edge(longint cycle, bit [PcodeW-1:0] offsets);
+      imf_expect_t e;
+      if (cycle < LeadD) return;
+      e = ring[(cycle-LeadD)%RingSize];
+      if (e.chirp_start && e.frame_start) begin
+        offset_held = offsets;
+        offsets_taken++;
+      end
+    endfunction
+
+    // Expected event outputs of output cycle n, with the held offsets added to the phase words
+    function imf_expect_t out_expect(longint cycle);
+      imf_expect_t e;
+      if (cycle >= LeadD) e = ring[(cycle-LeadD)%RingSize];
+      else e = '{phase: PhaseOff, default: 0};
+      e.frame_start = e.chirp_start && e.frame_start;
+      e.tx_phase = add_offsets(e.tx_phase, offset_held);
+      return e;
+    endfunction
+
     // Count output-timeline events of output cycle n
     function void output_cycle(longint cycle);
       imf_expect_t e;
@@ -1644,13 +1690,13 @@ package imf_model_pkg;
         end
         if (w == 0) chirp_stage = wdata;
         else begin
-          chirp_ram[shadow][j]   = {29'd0, wdata[2:0], chirp_stage};
+          chirp_ram[shadow][j]   = {wdata & ChirpWord1Mask, chirp_stage};
           chirp_known[shadow][j] = 1;
         end
         rdata = '0;
         return;
       end
-      rdata = (w == 0) ? chirp_ram[shadow][j][31:0] : {29'd0, chirp_ram[shadow][j][34:32]};
+      rdata = (w == 0) ? chirp_ram[shadow][j][31:0] : chirp_ram[shadow][j][63:32];
       if (!chirp_known[shadow][j] || clk_near_commit()) rmask = '0;
     endfunction
 
