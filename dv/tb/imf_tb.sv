@@ -18,6 +18,8 @@
 //   check_mod_en, check_evt_en   scoreboard enables for div_mod_o and the event outputs
 //   set_watchdog(clocks)         cycle bound of the test
 //   beat_enable                  enables the beat model feeding mon_*
+//   tx_offset                    drives tx_offset_i, zero unless a test changes it at a negedge
+//   pfd_edge_clk                 clk_count of the latest PFD edge
 //   f_rf, phi_rf                 plant outputs
 
 module imf_tb;
@@ -49,8 +51,10 @@ module imf_tb;
   logic mon_valid;
   logic [SampleW-1:0] mon_i;
   logic [SampleW-1:0] mon_q;
+  logic [PcodeW-1:0] tx_offset = '0;
   logic [ModW-1:0] div_mod;
   logic chirp_start;
+  logic frame_start;
   logic [NumTx-1:0] tx_en;
   logic adc_valid;
   logic [PcodeW-1:0] tx_phase;
@@ -65,6 +69,7 @@ module imf_tb;
   longint unsigned clk_count = 0;
   longint unsigned clk_total = 0;
   longint unsigned pfd_count = 0;
+  longint unsigned pfd_edge_clk = 0;
   longint current_cycle = -1;
   longint last_sync_pfd = -1;
   longint unsigned apb_last_clk = 0;
@@ -88,6 +93,7 @@ module imf_tb;
   int unsigned tx_errors = 0;
   int unsigned adc_errors = 0;
   int unsigned phase_errors = 0;
+  int unsigned frame_errors = 0;
   int unsigned stable_errors = 0;
   int unsigned reset_errors = 0;
   int unsigned apb_errors = 0;
@@ -129,8 +135,10 @@ module imf_tb;
       .mon_valid_i  (mon_valid),
       .mon_i_i      (mon_i),
       .mon_q_i      (mon_q),
+      .tx_offset_i  (tx_offset),
       .div_mod_o    (div_mod),
       .chirp_start_o(chirp_start),
+      .frame_start_o(frame_start),
       .tx_en_o      (tx_en),
       .adc_valid_o  (adc_valid),
       .tx_phase_o   (tx_phase),
@@ -211,12 +219,14 @@ module imf_tb;
       if (pfd_stb) begin
         current_cycle = longint'(pfd_count);
         pfd_count++;
+        pfd_edge_clk = clk_count;
       end
       // A timed register written on a PFD edge already acts in that lead cycle
       if (apb_fire && pfd_stb && model.is_timed_reg(apb_fire_addr)) apb_complete();
       if (pfd_stb) begin
         model.step(current_cycle);
         model.output_cycle(current_cycle);
+        model.offset_edge(current_cycle, tx_offset);
         pfd_edge_seen = 1'b1;
       end
       if (sync_pin && !sync_prev && current_cycle >= 0) model.sync_event(current_cycle);
@@ -263,6 +273,7 @@ module imf_tb;
         check_stable();
       end else begin
         check_reset_modulus(current_cycle);
+        check_frame_start_low("before PFD edge 0");
       end
       check_bus_idle();
     end
@@ -270,15 +281,16 @@ module imf_tb;
 
   // Outputs during reset
   function automatic void check_reset_outputs();
-    if (div_mod !== ModW'(ParkReset >> FracW) || chirp_start !== 1'b0 || tx_en !== '0 ||
-        adc_valid !== 1'b0 || tx_phase !== '0 || irq !== 1'b0 || pready !== 1'b0 ||
+    if (div_mod !== ModW'(ParkReset >> FracW) || chirp_start !== 1'b0 || frame_start !== 1'b0 ||
+        tx_en !== '0 || adc_valid !== 1'b0 || tx_phase !== '0 || irq !== 1'b0 || pready !== 1'b0 ||
         pslverr !== 1'b0) begin
       reset_errors++;
       if (reset_errors <= ReportLimit)
         tb_error($sformatf(
-                 "reset outputs: div_mod %0d chirp_start %b tx_en %h adc %b irq %b pready %b pslverr %b",
+                 "reset outputs: div_mod %0d chirp_start %b frame_start %b tx_en %h adc %b irq %b pready %b pslverr %b",
                  div_mod,
                  chirp_start,
+                 frame_start,
                  tx_en,
                  adc_valid,
                  irq,
@@ -330,13 +342,22 @@ module imf_tb;
     end
 
     if (check_evt_en) begin
-      if (cycle >= LeadD) e = model.lead_expect(cycle - LeadD);
-      else e = '{phase: PhaseOff, default: 0};
+      e = model.out_expect(cycle);
       if (chirp_start !== e.chirp_start) begin
         start_errors++;
         if (start_errors <= ReportLimit)
           tb_error($sformatf(
                    "chirp_start_o cycle %0d: seen %b expected %b", cycle, chirp_start, e.chirp_start
+                   ));
+      end
+      if (frame_start !== e.frame_start) begin
+        frame_errors++;
+        if (frame_errors <= ReportLimit)
+          tb_error($sformatf(
+                   "frame_start_o cycle %0d after its PFD edge: seen %b expected %b",
+                   cycle,
+                   frame_start,
+                   e.frame_start
                    ));
       end
       if (tx_en !== e.tx_en) begin
@@ -378,6 +399,16 @@ module imf_tb;
       if (stable_errors <= ReportLimit)
         tb_error($sformatf("outputs changed between PFD edges in cycle %0d", current_cycle));
     end
+    check_frame_start_low($sformatf("clock %0d of cycle %0d", stb_phase, current_cycle));
+  endfunction
+
+  // The frame strobe lasts one clock, so it is low in the other two clocks of a PFD cycle
+  function automatic void check_frame_start_low(string where);
+    if (frame_start !== 1'b0) begin
+      frame_errors++;
+      if (frame_errors <= ReportLimit)
+        tb_error($sformatf("frame_start_o high at %s, seen %b", where, frame_start));
+    end
   endfunction
 
   // Read data is zero outside a completing read, and PSLVERR only with PREADY
@@ -405,6 +436,7 @@ module imf_tb;
 `endif
   `include "cov_tests.svh"
   `include "mut_tests.svh"
+  `include "tx_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -413,6 +445,8 @@ module imf_tb;
         checked_cycles, mod_checks, mod_errors, start_errors, tx_errors);
     $display("SCOREBOARD errors: adc_valid %0d tx_phase %0d stability %0d reset %0d bus %0d",
              adc_errors, phase_errors, stable_errors, reset_errors, apb_errors);
+    $display("SCOREBOARD errors: frame_start %0d, offset samples taken %0d", frame_errors,
+             model.offsets_taken);
     $display("MODEL chirps %0d frames %0d range events %0d clamps %0d", model.chirp_starts,
              model.frame_starts, model.range_events, model.clamp_events);
     $display("MONITOR samples %0d accepted %0d rejected %0d chirp ends %0d spacing flags %0d",
@@ -455,6 +489,7 @@ module imf_tb;
 `endif
     if (!found) cov_test_dispatch(test_name, found);
     if (!found) mut_test_dispatch(test_name, found);
+    if (!found) tx_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end

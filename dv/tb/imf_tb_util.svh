@@ -90,12 +90,18 @@ task automatic write_profile(int unsigned p, tb_profile_t prof);
   apb_write(base + ProfPdStep, prof.pd_step);
 endtask
 
+// Word 1 of a chirp entry with its transmitter select
+function automatic bit [31:0] chirp_word1(bit [ProfileW-1:0] profile, bit sel_en = 1'b0,
+                                          bit [TxIdxW-1:0] sel = '0);
+  return 32'(profile) | 32'(sel) << ChirpTxSelLsb | 32'(sel_en) << ChirpTxSelEnBit;
+endfunction
+
 task automatic write_chirp(int unsigned j, bit [15:0] offset, bit [7:0] jitter, bit [7:0] pcode,
-                           bit [2:0] profile);
+                           bit [2:0] profile, bit sel_en = 1'b0, bit [TxIdxW-1:0] sel = '0);
   logic [ApbAddrW-1:0] base;
   base = WinChirp + ApbAddrW'(j * ChirpStride);
   apb_write(base, {pcode, jitter, offset});
-  apb_write(base + 4, {29'd0, profile});
+  apb_write(base + 4, chirp_word1(profile, sel_en, sel));
 endtask
 
 task automatic write_pcode(int unsigned j, bit [PcodeW-1:0] words);
