@@ -30,6 +30,9 @@ bit rand_cal_beat = 1'b0;
 int unsigned rand_cal_profile = 0;
 longint rand_cal_since = 0;
 
+// Transmitter selects in the chirp entries and offsets on tx_offset_i, under +RAND_TX
+bit rand_tx = 1'b0;
+
 // Sticky flags the model had set at the last look, for reads during frames
 bit [NumFlags-1:0] rand_flag_snap = '0;
 longint rand_flag_snap_cycle = 0;
@@ -188,10 +191,19 @@ endtask
 
 task automatic rand_write_entry(int unsigned j);
   logic [ApbAddrW-1:0] base;
+  bit [31:0] word1;
   base = WinChirp + ApbAddrW'(j * ChirpStride);
   rand_write(base, {8'(rnd()), 8'(rnd_range(0, 40)), 16'($signed(16'(rnd())) >>> 3)}, 4'hF,
              "shadow");
-  rand_write(base + 4, {29'd0, 3'(rnd())}, 4'hF, "shadow");
+  word1 = {29'd0, 3'(rnd())};
+
+  // Draw the select only under the plusarg, so that the other seeds keep their stimulus
+  if (rand_tx) begin
+    word1[8:4] = 5'(rnd());
+    if (rnd() % 8 == 0) word1[31:9] = 23'(rnd());
+    if (word1[8]) rand_note("entries with a transmitter select");
+  end
+  rand_write(base + 4, word1, 4'hF, "shadow");
 endtask
 
 task automatic rand_write_pcode(int unsigned j);
@@ -667,6 +679,7 @@ task automatic rand_reset();
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
   rand_note_engine();
+  rand_note_offsets();
   $display("random: reset in cycle %0d, %s", current_cycle,
            model.out_busy(current_cycle) ? "frame busy" : "no frame");
   if (model.out_busy(current_cycle)) rand_note("resets in frame");
@@ -706,6 +719,33 @@ task automatic rand_reset();
   check_flags("after reset");
 endtask
 
+// Change tx_offset_i at random clocks from a generator of its own, in bursts of one change per
+// clock now and then, so that the other draws of the run stay as they are
+task automatic rand_offsets();
+  longint unsigned state;
+  state = 64'hA076_1D64_78BD_642F ^ (longint'(seed) << 17);
+  forever begin
+    int unsigned gap;
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    gap = (state[9:0] < 64) ? 1 : 1 + int'(state[40:32]);
+    wait_clk(gap);
+    for (int w = 0; w < PcodeW / 32; w++) begin
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      tx_offset[32*w+:32] = state[47:16];
+    end
+    rand_note("offset changes");
+  end
+endtask
+
+// Offset samples the model took since the last reset
+function automatic void rand_note_offsets();
+  if (model.offsets_taken > 0) rand_note("frames with sampled offsets", int'(model.offsets_taken));
+endfunction
+
 // Mixed traffic until the frame target, with resets spread over it
 task automatic rand_test_regress();
   int unsigned target;
@@ -714,6 +754,13 @@ task automatic rand_test_regress();
   if (!$value$plusargs("RAND_FRAMES=%d", target)) target = RandFrames;
   rand_trace = $test$plusargs("RAND_TRACE");
   rand_cal_loop = $test$plusargs("RAND_CAL_LOOP");
+  rand_tx = $test$plusargs("RAND_TX");
+  if (rand_tx) begin
+    $display("random regress: transmitter selects and offsets drawn");
+    fork
+      rand_offsets();
+    join_none
+  end
   set_watchdog(64'd30_000_000);
   $display("random regress: %0d frames over %0d resets", target, RandEpochs - 1);
   resets_done = 0;
@@ -782,6 +829,7 @@ task automatic rand_test_regress();
   rand_frames_done += model.frame_starts;
   rand_chirps_done += model.chirp_starts;
   rand_note_engine();
+  rand_note_offsets();
   rand_report(target);
 endtask
 
@@ -792,6 +840,13 @@ string rand_cal_cut_kinds[$] = '{
     "cal disables in a pass end",
     "cal freeze toggles in a pass end",
     "cal retargets in a pass end"
+};
+
+// What a run with transmitter selects and offsets must have exercised
+string rand_tx_kinds[$] = '{
+    "entries with a transmitter select",
+    "offset changes",
+    "frames with sampled offsets"
 };
 
 // Print what the run exercised and require every kind it was meant to
@@ -841,6 +896,10 @@ task automatic rand_report(int unsigned target);
       continue;
     if (rand_seen(required[i]) == 0) tb_error($sformatf("the run exercised no %s", required[i]));
   end
+  if (rand_tx)
+    foreach (rand_tx_kinds[i])
+      if (rand_seen(rand_tx_kinds[i]) == 0)
+        tb_error($sformatf("the run exercised no %s", rand_tx_kinds[i]));
   if (rand_cal_loop && rand_seen("engine updates") == 0)
     tb_error("the closed loop ran no engine update");
   if (rand_cal_loop)
