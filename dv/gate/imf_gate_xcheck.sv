@@ -7,6 +7,7 @@ module imf_gate_xcheck
     input logic                rst_ni,
     input logic [    ModW-1:0] div_mod_o,
     input logic                chirp_start_o,
+    input logic                frame_start_o,
     input logic [   NumTx-1:0] tx_en_o,
     input logic                adc_valid_o,
     input logic [  PcodeW-1:0] tx_phase_o,
@@ -20,6 +21,7 @@ module imf_gate_xcheck
   function automatic void check_outputs();
     check_known("div_mod_o", $isunknown(div_mod_o));
     check_known("chirp_start_o", $isunknown(chirp_start_o));
+    check_known("frame_start_o", $isunknown(frame_start_o));
     check_known("tx_en_o", $isunknown(tx_en_o));
     check_known("adc_valid_o", $isunknown(adc_valid_o));
     check_known("tx_phase_o", $isunknown(tx_phase_o));
@@ -38,6 +40,7 @@ bind imf_top imf_gate_xcheck u_gate_xcheck (
     .rst_ni       (rst_ni),
     .div_mod_o    (div_mod_o),
     .chirp_start_o(chirp_start_o),
+    .frame_start_o(frame_start_o),
     .tx_en_o      (tx_en_o),
     .adc_valid_o  (adc_valid_o),
     .tx_phase_o   (tx_phase_o),

@@ -47,6 +47,7 @@ module imf_ifm_joint_tb;
   logic chirp_pslverr;
   logic [imf_pkg::ModW-1:0] div_mod;
   logic chirp_start;
+  logic frame_start;
   logic [imf_pkg::NumTx-1:0] tx_en;
   logic adc_valid;
   logic [imf_pkg::PcodeW-1:0] tx_phase;
@@ -83,6 +84,7 @@ module imf_ifm_joint_tb;
   longint unsigned watchdog_limit = WatchdogClocks;
   int unsigned tb_errors = 0;
   int unsigned chirp_starts = 0;
+  int unsigned frame_starts = 0;
   int unsigned windows_sent = 0;
   int unsigned windows_out = 0;
   int unsigned window_outputs = 0;
@@ -109,8 +111,10 @@ module imf_ifm_joint_tb;
       .mon_valid_i  (1'b0),
       .mon_i_i      ('0),
       .mon_q_i      ('0),
+      .tx_offset_i  ('0),
       .div_mod_o    (div_mod),
       .chirp_start_o(chirp_start),
+      .frame_start_o(frame_start),
       .tx_en_o      (tx_en),
       .adc_valid_o  (adc_valid),
       .tx_phase_o   (tx_phase),
@@ -340,6 +344,7 @@ module imf_ifm_joint_tb;
       model.reset();
     end else begin
       if (chirp_start === 1'b1 && pfd_stb === 1'b1) chirp_starts++;
+      if (frame_start === 1'b1) frame_starts++;
 
       // Compare the output with the model
       while (model.expected.size() != 0 && model.expected[0].edge_no < edge_count) begin
@@ -418,6 +423,7 @@ module imf_ifm_joint_tb;
     check(windows_out == Chirps, $sformatf("%0d windows out, expected %0d", windows_out, Chirps));
     check(chirp_starts == Chirps, $sformatf("%0d chirp starts, expected %0d", chirp_starts, Chirps
           ));
+    check(frame_starts == 1, $sformatf("frame_start_o high in %0d clocks, expected 1", frame_starts));
   endtask
 
   // Test selection
