@@ -424,3 +424,26 @@ Found while specifying and integrating
      - The timeline gives the real read edge, and the mask checks the margin
        at elaboration
      - ``ifm/i2_framing``, ``unit/ifm_mask/mask_random``
+
+Cascade phase-calibration engine
+--------------------------------
+
+The review of the cascade phase-calibration engine found a fault in the chirp
+controller, which release 1.2 of ``imf_top`` fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C1. A run over 16 transmitters can never complete, because
+       ``tx_en_o`` is the profile's ``tx_mask`` and there are 8 profiles, so
+       a frame holds at most 8 single-transmitter chirps
+     - high
+     - A per-chirp transmitter select in word 1 of a chirp entry
+       (``tx_sel``, ``tx_sel_en``)
+     - ``tx_select`` and ``tx_cascade`` (``tx_en_o`` with and without the
+       select against the model), the joint bench's 17-chirp frame

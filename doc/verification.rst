@@ -33,6 +33,13 @@ falling edges of the cycle the bench checks that no PFD-rate output has
 changed. While ``rst_ni`` is low it checks the reset values of the outputs, and
 from reset release until PFD cycle 8 it expects ``div_mod_o`` to hold 118.
 
+``frame_start_o`` is a one-clock strobe. The bench expects it high at the
+falling edge after a PFD edge that starts a frame's first chirp on the
+outputs, and low at every other falling edge, during reset and before PFD edge
+0 too. ``tx_offset_i`` stays zero unless a test drives it, and a test changes
+it only at a falling edge, so each rising edge samples the value set at the
+falling edge before it.
+
 You select a test with ``+TEST=<name>`` and its seed with ``+SEED=<n>``. The
 last line of a run is ``TEST <name> PASSED`` or ``TEST <name> FAILED (<n>
 errors)``, and a failed run ends with an error so that the simulator exits
@@ -57,6 +64,15 @@ interpolated correction, the corrected FCW and the modulus from the MASH
 recurrence with its LFSR and clamp. The event outputs of lead cycle L are
 expected in output cycle L + 9, and the modulus of lead cycle L on
 ``div_mod_o`` during PFD cycle L + 8.
+
+The TX mask of a chirp record is the profile's ``tx_mask``, ANDed with the
+one-hot of ``tx_sel`` when the entry has ``tx_sel_en`` set. The model stores
+word 1 of an entry with its reserved bits cleared, so reads of them are
+compared with zero. At each PFD edge the bench hands the model the value of
+``tx_offset_i`` that the edge samples, and the model keeps it when that edge
+starts a frame's first chirp in the output timeline. The expected
+``tx_phase_o`` of every output cycle is the record's phase code plus the held
+codes, per transmitter and modulo 256. Reset clears the held codes.
 
 The model takes the ramp as F_0 = S and F_k = sat(F_(k-1) + slope), with the
 return starting from sat(F_(ramp_len-1) + slope). A write to ``PARK``,
@@ -282,6 +298,53 @@ known issue.
        about 26.7 million clocks). ``+LOOPS=<n>`` shortens it. CHIRP_CTR at the
        end.
 
+Transmitter select and phase corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/tx.list`` holds the tests of the transmitter select and the phase
+corrections. Besides the scoreboards, each test records what the outputs
+showed for every chirp (the OR of ``tx_en_o`` over the chirp and
+``tx_phase_o`` at its start) and the clock of every high ``frame_start_o``,
+and compares them with values it computes from its own table, apart from the
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``tx_offset_frames``
+     - 14 frames of three entries and two loops of the shortest chirp with
+       random phase codes. Around the PFD edge F of each frame's first chirp
+       start, ``tx_offset_i`` changes in turn only at the edge before F, only
+       at F, only at the edge after F, at every clock from F - 6 to F + 6, 20
+       clocks before F and then every 37 clocks through the frame, and at every
+       clock. Every chirp of the frame carries the value sampled at F, the
+       strobe comes once at F, and ``tx_phase_o`` keeps the corrected word
+       after the frame. A reset with codes held and one more frame follow. Two
+       seeds.
+   * - ``tx_select``
+     - Four profiles with the masks 0xA5C3, 0xFFFF, 0 and 0x5A3C and 26
+       entries: each transmitter selected on the first profile, selects with
+       ``tx_sel_en`` clear, selects on the other profiles, and word 1 written
+       with reserved bits set. Word 1 of every entry reads back with them
+       zero, and two loops give each chirp's ``tx_en_o``, 11 chirps without a
+       transmitter among them.
+   * - ``tx_cascade``
+     - Sixteen entries of one profile with ``tx_sel`` 0 to 15 and a 17th that
+       selects transmitter 0 again, three loops, three frames, the first with
+       zero corrections and the others with random ones. Each chirp enables
+       its transmitter alone, each frame enables all 16, and every phase word
+       carries its frame's corrections. Two seeds.
+   * - ``random_regress``
+     - Seed 11, and seed 12 in the closed loop, with ``+RAND_TX``. Word 1 of
+       every entry written draws ``tx_sel``, ``tx_sel_en`` and now and then
+       reserved bits, and a generator of its own changes ``tx_offset_i`` at
+       random clocks, sometimes on every clock for a while. The run fails
+       unless it wrote a select, changed the codes and took a sample. Without
+       the plusarg a seed draws the same stimulus as before.
+
 Known issues
 ------------
 
@@ -314,6 +377,9 @@ stimulated by ``commit_count_lower`` and by the random regression. A write that 
 stimulated. ``arm_apply`` relies on the apply clock of the first
 commit being the same in every run after reset, which it measures but does not
 prove.
+
+No covergroup samples the transmitter select or the phase corrections, so
+``make coverage`` has no bins for them.
 
 Random regression
 -----------------
