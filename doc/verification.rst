@@ -36,7 +36,8 @@ from reset release until PFD cycle 8 it expects ``div_mod_o`` to hold 118.
 ``frame_start_o`` is a one-clock strobe. The bench expects it high at the
 falling edge after a PFD edge that starts a frame's first chirp on the
 outputs, and low at every other falling edge, during reset and before PFD edge
-0 too. ``tx_offset_i`` stays zero unless a test drives it, and a test changes
+0 too. Like the other event outputs, it is compared after a PFD edge only
+while a test leaves the event checks on. ``tx_offset_i`` stays zero unless a test drives it, and a test changes
 it only at a falling edge, so each rising edge samples the value set at the
 falling edge before it.
 
