@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+from job_slots import JobSlots
+
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 SKIPPED = ("equivalent", "waived")
 REMOVED = "removed"
@@ -57,6 +59,41 @@ def make_copy(root, folder, row):
     return ""
 
 
+RESULT = re.compile(r"^(PASS|FAIL|XPASS|XFAIL)\s+(\S+) seed (\S+)\s+([\d.]+)s")
+
+
+def run_baseline(runner_args, root, out, tests, jobs):
+    """Run every named test once on the unchanged design, side by side in
+    one runner call that builds each bench once. Return a map of test to
+    (verdict, seconds), the seconds summed over the test's seeds."""
+    command = [sys.executable, os.path.join(os.path.dirname(__file__),
+                                            "run_tests.py"),
+               *runner_args, "--root", root, "--out", out,
+               "--jobs", str(jobs), "--timeout", "3600"]
+    for test in tests:
+        command += ["--only", test]
+    log = os.path.join(out, "runner.log")
+    os.makedirs(out, exist_ok=True)
+    with open(log, "w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                       env=dict(os.environ, IMF_ROOT=root))
+    results = {test: ("error", 0.0) for test in tests}
+    seen = {test: [] for test in tests}
+    with open(log) as handle:
+        for line in handle:
+            match = RESULT.match(line)
+            if match and match.group(2) in seen:
+                seen[match.group(2)].append((match.group(1),
+                                             float(match.group(4))))
+    for test, runs in seen.items():
+        if not runs:
+            continue
+        ok = all(word == "PASS" for word, _ in runs)
+        results[test] = ("passed" if ok else "failed",
+                         sum(seconds for _, seconds in runs))
+    return results, log
+
+
 def run_test(runner_args, root, out, test, timeout):
     """Run one test through the test runner. Return (verdict, detail)."""
     command = [sys.executable, os.path.join(os.path.dirname(__file__),
@@ -84,7 +121,9 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--table", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="most runs at once; under make -jN they also "
+                             "take make's job slots")
     parser.add_argument("--build-check", default="",
                         help="command that must pass on the patched copy")
     parser.add_argument("--only", action="append", default=[],
@@ -120,17 +159,20 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # Run each named test on the unchanged design first
-    baseline = {}
-    for test in sorted({r["test"] for r in rows
-                        if not r["status"].startswith(SKIPPED)}):
-        folder = os.path.join(args.out, "baseline", test.replace("/", "_"))
-        make_copy(args.root, os.path.join(folder, "root"), None)
-        start = time.time()
-        verdict, log = run_test(runner_args, os.path.join(folder, "root"),
-                                os.path.join(folder, "run"), test, 3600)
-        seconds = time.time() - start
-        baseline[test] = (verdict, seconds)
+    named = sorted({r["test"] for r in rows
+                    if not r["status"].startswith(SKIPPED)})
+    folder = os.path.join(args.out, "baseline")
+    make_copy(args.root, os.path.join(folder, "root"), None)
+    start = time.time()
+    print(f"baseline: {len(named)} tests on the unchanged design", flush=True)
+    baseline, log = run_baseline(runner_args, os.path.join(folder, "root"),
+                                 os.path.join(folder, "run"), named,
+                                 args.jobs)
+    for test in named:
+        verdict, seconds = baseline[test]
         print(f"baseline {test}: {verdict} in {seconds:.0f}s", flush=True)
+    print(f"baseline: done in {time.time() - start:.0f}s, log {log}",
+          flush=True)
 
     def mutate(row):
         if row["status"].startswith(SKIPPED):
@@ -162,13 +204,19 @@ def main():
                       ignore_errors=True)
         return row, status, log
 
-    # Run the mutants
+    # Run the mutants, the longest baselines first
     results = {}
+    slots = JobSlots(args.jobs)
+    order = sorted(rows, key=lambda row: -baseline.get(row["test"],
+                                                        ("", 0.0))[1])
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, status, log in pool.map(mutate, rows):
+        futures = [pool.submit(slots.run, mutate, row) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, log = future.result()
             results[row["id"]] = status
             print(f"{row['id']} {status:20s} {row['file']}:{row['line']} "
                   f"{row['test']}", flush=True)
+    results = {row["id"]: results[row["id"]] for row in rows}
 
     # Summarize
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:

@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+from job_slots import JobSlots
+
 
 def describe(path):
     """Return the proof's name and its method with depth."""
@@ -63,18 +65,26 @@ def main():
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--out", required=True)
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--first", action="append", default=[],
+                        help="start this proof before the others, for the "
+                             "longest ones")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="most proofs at once; under make -jN they also "
+                             "take make's job slots")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
     # Start the proofs side by side and report each as it ends
     proofs = [(os.path.abspath(path), *describe(path))
               for path in args.sby_files]
+    proofs.sort(key=lambda proof: proof[1] not in args.first)
     for _, name, kind in proofs:
         print(f"formal: {name} ({kind})", flush=True)
     passed, failed = 0, 0
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_proof, args, *proof) for proof in proofs]
+        futures = [pool.submit(slots.run, run_proof, args, *proof)
+                   for proof in proofs]
         for future in concurrent.futures.as_completed(futures):
             name, kind, ok, report = future.result()
             print("\n".join(report), flush=True)

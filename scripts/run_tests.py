@@ -12,6 +12,8 @@ import sys
 import time
 from dataclasses import dataclass, field
 
+from job_slots import JobSlots
+
 RESULT_LINE = re.compile(r"^\s*TEST\s+(\S+)\s+(PASSED|FAILED)\b")
 FLAGS = ("xfail", "random_init")
 
@@ -209,11 +211,17 @@ def main():
     parser.add_argument("--post", action="append", default=[],
                         help="UNIT=COMMAND run in the folder of a passing "
                              "unit test, which fails if it fails")
+    parser.add_argument("--long", action="append", default=[],
+                        help="start this test (label) before the others")
+    parser.add_argument("--add-plusargs", action="append", default=[],
+                        help="LABEL=PLUSARGS added to that test in this run")
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test (label or label:seed)")
     parser.add_argument("--root", default=os.environ.get("IMF_ROOT", ""),
                         help="IMF_ROOT given to every command")
-    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="most tests at once; under make -jN they also "
+                             "take make's job slots")
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock seconds per test")
     parser.add_argument("--cache", default="",
@@ -275,6 +283,15 @@ def main():
         for label in sorted(missing):
             record(label, "-", False, "not in any test list", 0)
 
+    # Add the plusargs of this run
+    for item in args.add_plusargs:
+        label, _, words = item.partition("=")
+        named = [test for test in tests if test.label == label]
+        for test in named:
+            test.plusargs += words.split()
+        if not named and not args.only:
+            record(label, "-", False, "--add-plusargs names no test", 0)
+
     # Check the bench inputs
     bench_error = ""
     tb_list = args.tb_list.replace("${IMF_ROOT}", args.root).replace(
@@ -333,21 +350,45 @@ def main():
                 ok, reason = False, f"post-check failed, see {post_log}"
         return test, ok, reason, seconds, log
 
-    # Run the first test of each bench alone, so later runs reuse its build
-    first, rest, seen = [], [], set()
-    for test in tests:
-        bench = test.unit or test.bench or "top"
-        if bench in seen or test.error:
-            rest.append(test)
-        else:
-            seen.add(bench)
-            first.append(test)
-    print(f"tests: {len(tests)} runs on {args.jobs} jobs", flush=True)
+    # Start the tests named by --long first, so that they do not end the
+    # run alone. Without a prebuilt bench, run one test of each bench before
+    # the bench's others, so that they reuse its build.
+    def is_long(test):
+        return test.label in args.long
+
+    def bench_of(test):
+        return test.unit or test.bench or "top"
+
+    first = {}
+    for test in sorted(tests, key=is_long):
+        bench = bench_of(test)
+        if bench not in first and not test.error and \
+                not (args.compile and bench == "top"):
+            first[bench] = test
+    chosen = {id(test) for test in first.values()}
+    waiting = {}
+    for test in sorted(tests, key=lambda test: not is_long(test)):
+        if id(test) not in chosen:
+            waiting.setdefault(bench_of(test), []).append(test)
+    slots = JobSlots(args.jobs)
+    print(f"tests: {len(tests)} runs on at most {args.jobs} jobs"
+          f"{', sharing make job slots' if slots.shared else ''}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for batch in (first, rest):
-            for test, ok, reason, seconds, log in pool.map(execute, batch):
+        pending = {pool.submit(slots.run, execute, test)
+                   for test in first.values()}
+        for bench in [bench for bench in waiting if bench not in first]:
+            pending |= {pool.submit(slots.run, execute, test)
+                        for test in waiting.pop(bench)}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test, ok, reason, seconds, log = future.result()
                 record(test.label, test.seed, ok, reason, seconds,
                        test.xfail, log)
+                if id(test) in chosen:
+                    pending |= {pool.submit(slots.run, execute, later)
+                                for later in waiting.pop(bench_of(test), [])}
 
     # Run the extra checks
     for check in args.check:
