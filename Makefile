@@ -4,8 +4,11 @@ export IMF_ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))
 
 BUILD ?= $(IMF_ROOT)/build
 PYTHON ?= python3
+# nproc counts the cores that this process may use, so taskset limits it
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 JOBS ?= $(shell echo $$(( $(NPROC) / 2 > 0 ? $(NPROC) / 2 : 1 )))
+# Job slots of make ci, shared by all its stages
+CI_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 1800
 COVERAGE_MIN ?= 90
 
@@ -45,7 +48,7 @@ MUTANT_DRAW_ARGS ?=
 
 help:
 	@echo "Targets:"
-	@echo "  ci        lint elab formal mutants coverage test (the CI command)"
+	@echo "  ci        the CI stages side by side on CI_JOBS slots (all cores)"
 	@echo "  lint      lint and format check of every shipped build"
 	@echo "  elab      read the whole design and refuse latches, loops and bad drivers"
 	@echo "  test      unit and top-level tests, register header check"
@@ -58,7 +61,24 @@ help:
 	@echo "  gatesim   run a test and an unknown-state check on the netlist"
 	@echo "  regs-h    regenerate sw/imf_regs.h and sw/imf_ifm_regs.h"
 
-ci: lint elab formal mutants coverage test
+# CI stages, the longest first. make ci runs them side by side in one make
+# of CI_JOBS job slots, which every test, proof and compile of every stage
+# takes from. Each stage keeps its log and times in $(CI_DIR).
+CI_STAGES := coverage-chirp coverage-ifm mutants formal test lint elab
+CI_TARGETS := $(addprefix ci-,$(CI_STAGES))
+CI_DIR := $(BUILD)/ci-stages
+CI_STAGE := $(PYTHON) $(IMF_ROOT)/scripts/ci_stage.py --out $(CI_DIR)
+
+.PHONY: $(CI_TARGETS)
+
+ci:
+	@rm -rf $(CI_DIR)
+	@echo "ci: $(CI_STAGES) on $(CI_JOBS) job slots"
+	+@$(MAKE) --no-print-directory -k -j$(CI_JOBS) JOBS=$(CI_JOBS) $(CI_TARGETS); \
+	  $(CI_STAGE) --summary $(CI_STAGES)
+
+$(CI_TARGETS): ci-%:
+	@$(CI_STAGE) --name $* --command '$(MAKE) --no-print-directory $*'
 
 # Check inputs
 check-rtl:
@@ -83,7 +103,7 @@ mutants-draw:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage \
-	  $(BUILD)/formal $(BUILD)/mutants $(BUILD)/sim-cache
+	  $(BUILD)/formal $(BUILD)/mutants $(BUILD)/sim-cache $(CI_DIR)
 
 # Tool commands live in tools/
 include $(IMF_ROOT)/tools/tools.mk
