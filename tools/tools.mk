@@ -115,11 +115,16 @@ SIM_UNIT_RUN := $(POPPY) sim $(SIM_OPTS) --cache {cache} -f {flist} \
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
 
 RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
+# Tests that take minutes, started before the rest in every run
+LONG_TESTS := loops_max random_regress cal_cut_sweep cal_latency_phase \
+  ifm/scene_false_alarms unit/mash/mash
+RUNNER_LONG := $(addprefix --long ,$(LONG_TESTS))
 RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
   --random-init '$(SIM_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
   --units $(UNIT_DIR) $(UNIT_POST) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --bench ifm=$(IMF_ROOT)/dv/ifm --bench ifm_joint=$(IMF_ROOT)/dv/ifm_joint \
-  --bench-random-init '--two-state=random:{seed} --two-state-module {module}'
+  --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
+  $(RUNNER_LONG)
 
 test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
@@ -130,29 +135,38 @@ test:
 
 # Coverage
 COV_DIR := $(BUILD)/coverage
-# The bench is split into many small C++ files, compiled over every core, and
-# the file that holds the test dispatch is compiled without optimization.
+# The bench is split into many small C++ files. Verilator would otherwise
+# join them into one file per build job (--output-groups), which put the
+# large test dispatch files back into optimized compiles of over 20 minutes.
+# coverage_objs.mk then compiles the files of the test dispatch without
+# optimization. Under make -j the C++ build takes make's job slots, and
+# alone it runs on COV_JOBS cores.
 COV_JOBS ?= $(NPROC)
+COV_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(COV_JOBS))
 COV_RANDOM_INIT := +verilator+rand+reset+2
+# Coverage runs that a shorter run serves, as label=plusargs. loops_max of
+# 1,000 loops reaches every line, branch and bin that its 65,535 loops reach
+# (compared point by point); test runs the full frame in the simulator.
+COV_SHORTER := loops_max=+LOOPS=1000
 
 # Build of bench $(2) into folder $(1) from the file lists $(3)
-cov_build = $(VERILATOR) --binary --timing --assert --coverage-line \
+cov_build = $(VERILATOR) --cc --exe --main --timing --assert --coverage-line \
   --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style -j $(COV_JOBS) --build-jobs $(COV_JOBS) --output-split 20000 \
-  --output-split-cfuncs 2000 -MAKEFLAGS -f \
-  -MAKEFLAGS $(IMF_ROOT)/tools/coverage_objs.mk \
-  -Mdir $(1)/obj --top-module $(2) $(3)
+  -Wno-style --output-split 20000 --output-split-cfuncs 2000 \
+  --output-groups 0 -Mdir $(1)/obj --top-module $(2) $(3) \
+  && $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk \
+  -f $(IMF_ROOT)/tools/coverage_objs.mk $(COV_MAKE_JOBS)
 
 # Run of one test of bench $(2) built in folder $(1)
 cov_run = $(1)/obj/V$(2) +TEST={name} +SEED={seed} +verilator+seed+{seed1} \
   +verilator+coverage+file+{dir}/coverage.dat {init} {plusargs}
 
 # Build bench $(2) into folder $(1) from the file lists $(3), run the test
-# lists $(5) with the bench list $(4), merge the data and check it with the
-# further options $(6)
+# lists and further runner options $(5) with the bench list $(4), merge the
+# data and check it with the further options $(6)
 define cov_block
 	$(RUNNER) --compile '$(call cov_build,$(1),$(2),$(3))' \
-	  --run '$(call cov_run,$(1),$(2))' \
+	  --run '$(call cov_run,$(1),$(2))' $(RUNNER_LONG) \
 	  --random-init '$(COV_RANDOM_INIT)' --tb-list '$(4)' \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(1) $(5)
 	$(VERILATOR_COVERAGE) --write $(1)/merged.dat $(1)/runs/*/coverage.dat
@@ -162,20 +176,18 @@ define cov_block
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) $(6)
 endef
 
-# Run both blocks, and fail after both when either failed
+# Run every block, side by side under make -j, and fail after all when any
+# failed
 COV_BLOCKS := chirp ifm
 
 .PHONY: $(addprefix coverage-,$(COV_BLOCKS))
 
 coverage:
-	@status=0; for block in $(COV_BLOCKS); do \
-	  echo "coverage: block $$block"; \
-	  $(MAKE) --no-print-directory coverage-$$block || \
-	    { echo "coverage: block $$block FAILED"; status=1; }; \
-	done; exit $$status
+	+@$(MAKE) --no-print-directory -k $(addprefix coverage-,$(COV_BLOCKS)) \
+	  || { echo "coverage: a block FAILED"; exit 1; }
 
 coverage-chirp:
-	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS),)
+	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS) $(addprefix --add-plusargs ,$(COV_SHORTER)),)
 
 # Interference block, from its own bench and test lists. The runner takes
 # its lists as top-level ones, so that the build runs once before them.
@@ -191,12 +203,15 @@ coverage-ifm:
 # Formal
 FORMAL_DIR := $(BUILD)/formal
 SBY_FILES := $(sort $(wildcard $(IMF_ROOT)/formal/*.sby))
+# Proofs that take minutes, started first so that they do not end the run
+FORMAL_FIRST := imf_mash_inv imf_regs_apb
 
 formal:
 	@test -n "$(SBY_FILES)" || { echo "formal: no .sby file in formal/"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
 	$(PYTHON) $(IMF_ROOT)/scripts/run_formal.py --sby '$(SBY)' \
-	  --jobs $(NPROC) --out $(FORMAL_DIR) $(SBY_FILES)
+	  --jobs $(NPROC) $(addprefix --first ,$(FORMAL_FIRST)) \
+	  --out $(FORMAL_DIR) $(SBY_FILES)
 
 # Mutants
 MUTANT_BUILD_CHECK := $(SLANG) --top imf_top --quiet -f $(RTL_LIST_REF) \
