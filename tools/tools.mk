@@ -36,7 +36,8 @@ RTL_LIST_REF := $(ROOT_REF)/rtl/imf.f
 TB_LIST_REF := $(ROOT_REF)/dv/tb/imf_tb.f
 PROPS_LIST_REF := $(ROOT_REF)/formal/props.f
 
-# Checked tops, each as top=file list
+# Checked tops, each as top=file list, for lint, elab and the mutants'
+# build check. A new block adds its pair here.
 IFM_TOP := imf_ifm_top
 IFM_RTL_LIST := $(IMF_ROOT)/rtl/imf_ifm.f
 CHECK_TOPS := imf_top=$(IMF_ROOT)/rtl/imf.f $(IFM_TOP)=$(IFM_RTL_LIST)
@@ -114,6 +115,10 @@ SIM_UNIT_RUN := $(POPPY) sim $(SIM_OPTS) --cache {cache} -f {flist} \
   --top {top} --seed {seed} +TEST={name} +SEED={seed} {init} {plusargs}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
 
+# Bench folders below dv/ that the runner takes with --bench, their tests
+# labelled FOLDER/NAME. A new block adds its bench and joint bench here.
+SIM_BENCHES := ifm ifm_joint
+
 RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
 # Tests that take minutes, started before the rest in every run
 LONG_TESTS := loops_max random_regress cal_cut_sweep cal_latency_phase \
@@ -122,7 +127,7 @@ RUNNER_LONG := $(addprefix --long ,$(LONG_TESTS))
 RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
   --random-init '$(SIM_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
   --units $(UNIT_DIR) $(UNIT_POST) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-  --bench ifm=$(IMF_ROOT)/dv/ifm --bench ifm_joint=$(IMF_ROOT)/dv/ifm_joint \
+  $(foreach bench,$(SIM_BENCHES),--bench $(bench)=$(IMF_ROOT)/dv/$(bench)) \
   --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
   $(RUNNER_LONG)
 
@@ -176,9 +181,14 @@ define cov_block
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) $(6)
 endef
 
+# Blocks with a bench folder dv/NAME of their own, whose bench top is
+# imf_NAME_tb, whose RTL is rtl/imf_NAME_*.sv and whose lists are dv/NAME/*.list.
+# A new block adds its folder here.
+COV_BENCHES := ifm
+
 # Run every block, side by side under make -j, and fail after all when any
 # failed
-COV_BLOCKS := chirp ifm
+COV_BLOCKS := chirp $(COV_BENCHES)
 
 .PHONY: $(addprefix coverage-,$(COV_BLOCKS))
 
@@ -189,22 +199,23 @@ coverage:
 coverage-chirp:
 	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS) $(addprefix --add-plusargs ,$(COV_SHORTER)),)
 
-# Interference block, from its own bench and test lists. The runner takes
-# its lists as top-level ones, so that the build runs once before them.
-COV_IFM_DIR := $(COV_DIR)/ifm
-COV_IFM_TB_LIST_REF := $(ROOT_REF)/dv/ifm/ifm.f
-COV_IFM_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/ifm/*.list))
+# A block with its own bench, such as the interference block, from its own
+# bench and test lists. The runner takes its lists as top-level ones, so
+# that the build runs once before them.
+define cov_bench_rule
+coverage-$(1):
+	@test -n "$$(wildcard $(IMF_ROOT)/dv/$(1)/*.list)" || { echo "coverage: no test list in dv/$(1)/"; exit 1; }
+	@mkdir -p $(COV_DIR)/$(1)
+	$$(call cov_block,$(COV_DIR)/$(1),imf_$(1)_tb,-f $$(ROOT_REF)/dv/$(1)/$(1).f,$$(ROOT_REF)/dv/$(1)/$(1).f,$$(sort $$(wildcard $(IMF_ROOT)/dv/$(1)/*.list)),--files 'rtl/imf_$(1)_.*\.sv' --plan dv/$(1)/)
+endef
 
-coverage-ifm:
-	@test -n "$(COV_IFM_LISTS)" || { echo "coverage: no test list in dv/ifm/"; exit 1; }
-	@mkdir -p $(COV_IFM_DIR)
-	$(call cov_block,$(COV_IFM_DIR),imf_ifm_tb,-f $(COV_IFM_TB_LIST_REF),$(COV_IFM_TB_LIST_REF),$(COV_IFM_LISTS),--files 'rtl/imf_ifm_.*\.sv' --plan dv/ifm/)
+$(foreach bench,$(COV_BENCHES),$(eval $(call cov_bench_rule,$(bench))))
 
 # Formal
 FORMAL_DIR := $(BUILD)/formal
 SBY_FILES := $(sort $(wildcard $(IMF_ROOT)/formal/*.sby))
 # Proofs that take minutes, started first so that they do not end the run
-FORMAL_FIRST := imf_mash_inv imf_regs_apb
+FORMAL_FIRST := imf_mash_inv imf_ifm_order_q4 imf_regs_apb
 
 formal:
 	@test -n "$(SBY_FILES)" || { echo "formal: no .sby file in formal/"; exit 1; }
@@ -214,8 +225,9 @@ formal:
 	  --out $(FORMAL_DIR) $(SBY_FILES)
 
 # Mutants
-MUTANT_BUILD_CHECK := $(SLANG) --top imf_top --quiet -f $(RTL_LIST_REF) \
-  && $(SLANG) --top $(IFM_TOP) --quiet -f $(ROOT_REF)/rtl/imf_ifm.f
+MUTANT_BUILD_CHECK = true $(foreach pair,$(CHECK_TOPS),&& $(SLANG) \
+  --top $(firstword $(subst =, ,$(pair))) --quiet \
+  -f $(subst $(IMF_ROOT)/,$(ROOT_REF)/,$(lastword $(subst =, ,$(pair)))))
 
 mutants:
 	$(PYTHON) $(IMF_ROOT)/scripts/mutants_run.py --root $(IMF_ROOT) \
