@@ -64,12 +64,10 @@ help:
 # CI stages, the longest first. make ci runs them side by side in one make
 # of CI_JOBS job slots, which every test, proof and compile of every stage
 # takes from. Each stage keeps its log and times in $(CI_DIR).
-CI_STAGES := coverage-chirp coverage-ifm mutants formal test lint elab
-CI_TARGETS := $(addprefix ci-,$(CI_STAGES))
+CI_STAGES = $(addprefix coverage-,$(COV_BLOCKS)) mutants formal test lint elab
+CI_TARGETS = $(addprefix ci-,$(CI_STAGES))
 CI_DIR := $(BUILD)/ci-stages
 CI_STAGE := $(PYTHON) $(IMF_ROOT)/scripts/ci_stage.py --out $(CI_DIR)
-
-.PHONY: $(CI_TARGETS)
 
 ci:
 	@rm -rf $(CI_DIR)
@@ -77,7 +75,7 @@ ci:
 	+@$(MAKE) --no-print-directory -k -j$(CI_JOBS) JOBS=$(CI_JOBS) $(CI_TARGETS); \
 	  $(CI_STAGE) --summary $(CI_STAGES)
 
-$(CI_TARGETS): ci-%:
+ci-%:
 	@$(CI_STAGE) --name $* --command '$(MAKE) --no-print-directory $*'
 
 # Check inputs
