@@ -120,9 +120,11 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
 SIM_BENCHES := ifm ifm_joint
 
 RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
-# Tests that take minutes, started before the rest in every run
+# Tests that take minutes, started before the rest in every run. The
+# coverage run of a block with its own bench labels its tests without the
+# folder.
 LONG_TESTS := loops_max random_regress cal_cut_sweep cal_latency_phase \
-  ifm/scene_false_alarms unit/mash/mash
+  ifm/scene_false_alarms scene_false_alarms unit/mash/mash
 RUNNER_LONG := $(addprefix --long ,$(LONG_TESTS))
 RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
   --random-init '$(SIM_RANDOM_INIT)' --tb-list '$(TB_LIST_REF)' \
@@ -150,8 +152,8 @@ COV_JOBS ?= $(NPROC)
 COV_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(COV_JOBS))
 COV_RANDOM_INIT := +verilator+rand+reset+2
 # Coverage runs that a shorter run serves, as label=plusargs. loops_max of
-# 1,000 loops reaches every line, branch and bin that its 65,535 loops reach
-# (compared point by point); test runs the full frame in the simulator.
+# 1,000 loops hits every line and branch of rtl/ and every bin that its
+# 65,535 loops hit, compared point by point, and test runs the full frame.
 COV_SHORTER := loops_max=+LOOPS=1000
 
 # Build of bench $(2) into folder $(1) from the file lists $(3)
