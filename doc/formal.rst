@@ -18,7 +18,10 @@ design keeps the protocol that the proofs take for granted.
 The proofs read the RTL with ``SYNTHESIS`` defined, so the assertions inside
 the units stay out of them.
 
-``make formal`` runs the proofs side by side, one job per core. On an
+``make formal`` runs the proofs side by side, one job per core, and starts
+``imf_mash_inv``, ``imf_ifm_order_q4`` and ``imf_regs_apb`` first because
+they take longest. Under ``make ci`` the proofs share the run's job slots
+with the other stages. On an
 otherwise idle machine of 8 cores it took about 6 minutes, set by
 ``imf_mash_inv`` (354 s). ``imf_regs_apb`` took 50 s and the other five 6 to
 15 s each. With the four interference proofs added, a run on the same kind of

@@ -1616,3 +1616,57 @@ reach the state it aims at.
      - a reset in idle, in mid-window, in mid-drain and in the middle of a
        write, each checked against the model state, and a window after each
        reset. The cut write must end with an error
+
+How CI runs
+-----------
+
+``make ci`` runs the stages of the table below side by side, in one make with
+as many job slots as the cores that ``nproc`` counts for it. Every
+simulation, proof and C++ compile of every stage takes a slot, so the stages
+share the cores without overloading them. The tests and proofs that take
+minutes start first, so that they do not end the run alone. Each stage
+prints its lines with its name in front, keeps its log and times in
+``build/ci-stages/``, and the run ends with a table of the stages, their wall
+and CPU minutes, and the counts of all stages as ``ci: N passed, N failed``.
+A stage that stops without a count, or fails with none failed, counts as one
+failure. ``make test`` and the other targets run alone as before, on ``JOBS``
+parallel runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Stage
+     - What it runs
+   * - ``coverage-chirp``
+     - the Verilator build of the top-level bench and every test of
+       ``dv/tests/``, then the coverage check of the chirp controller
+   * - ``coverage-ifm``
+     - the same for the interference block's bench and ``dv/ifm/``
+   * - ``mutants``
+     - the named tests once on the unchanged design, then each mutant
+   * - ``formal``
+     - every proof of ``formal/``
+   * - ``test``
+     - every unit bench, both top-level benches, the joint bench and the
+       header and table checks, in the simulator
+   * - ``lint``, ``elab``
+     - both tops, both builds
+
+The top-level tests run in both ``test`` and the coverage stages. The
+coverage build stands in for the one step that the simulator cannot do, and
+its runs also judge each test with the assertions on, but it runs in two
+states. The simulator runs in four, so an unknown value on an output fails
+the bench's checks there, which Verilator turns into a random 0 or 1. Each
+run therefore checks something that the other does not, and both stay.
+
+One coverage run is shorter than its test. ``loops_max`` checks a frame of
+65,535 loops, which the simulator runs in ``test`` in under 2 minutes and
+the coverage build in over 13. In the coverage build it runs 1,000 loops
+(``COV_SHORTER`` in the tools' make include). The points that its runs of
+1,000 and of 65,535 loops hit were compared one by one. Every line and
+branch of ``rtl/``, both cover points and all 142 covergroup bins are hit
+alike, so the coverage figures do not change. Only three branches of the
+bench itself differ, which the coverage check does not count: the default of
+``+LOOPS``, the progress line every million PFD cycles and the cap of the
+queue of chirp starts at 4,096.
