@@ -85,10 +85,11 @@ def run_baseline(runner_args, root, out, tests, jobs):
             if match and match.group(2) in seen:
                 seen[match.group(2)].append((match.group(1),
                                              float(match.group(4))))
+    # A seed listed xfail fails the runner no more here than alone
     for test, runs in seen.items():
         if not runs:
             continue
-        ok = all(word == "PASS" for word, _ in runs)
+        ok = all(word != "FAIL" for word, _ in runs)
         results[test] = ("passed" if ok else "failed",
                          sum(seconds for _, seconds in runs))
     return results, log
