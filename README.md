@@ -146,8 +146,8 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds of both tops, and the format check |
 | `make elab` | reads both tops and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit benches, the top-level tests of both blocks and the joint bench on fixed seeds, and the checks of both register headers and the taper table |
-| `make coverage` | line and branch coverage of each block's RTL from its top-level tests, against 90%, every cover point and every covergroup bin |
+| `make test` | unit benches, the top-level tests of both blocks and the joint bench on fixed seeds in the simulator, and the checks of both register headers and the taper table |
+| `make coverage` | line and branch coverage of each block's RTL from its top-level tests in Verilator, against 90%, every cover point and every covergroup bin |
 | `make formal` | proofs of the properties in `formal/`, each also run as an assertion in every simulation |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
 | `make synth` | synthesis of a whole block at the slow corner |
@@ -156,9 +156,30 @@ make ci
 | `make pnr` | synthesis, then layout of a whole block at both corners, its figures, and the proof that the routed netlist equals the RTL |
 | `make gatesim-routed` | the `gatesim` runs on the routed netlist |
 
-`make ci` runs lint, elab, formal, mutants, coverage and test. Builds go to
-`build/`. Set `BUILD` to use another folder and `JOBS` to limit parallel
-simulations.
+`make ci` runs the stages coverage of each block, mutants, formal, test, lint
+and elab side by side in one make with as many job slots as `nproc` gives,
+which counts only the cores the process may use (so `taskset -c 0,1 make ci`
+runs on two). Every simulation, proof and C++ compile of every stage takes a
+slot, so the stages share the cores without overloading them, and the
+longest tests and proofs start first. Each stage prints its lines with its
+name in front and keeps its log and times in `build/ci-stages/`. At the end
+`make ci` lists each stage with its wall and CPU minutes and prints the
+counts of all stages as `ci: N passed, N failed`. Set `CI_JOBS` to change the
+number of slots. Builds go to `build/`. Set `BUILD` to use another folder and
+`JOBS` to limit parallel simulations of a single target.
+
+The top-level tests of both blocks run twice in CI, once in the simulator
+for `test` and once in the Verilator coverage build for `coverage`. Both runs
+judge the test, but only the simulator runs four-state, where an unknown
+value on an output fails the bench's checks, and only Verilator counts
+coverage, so neither run can stand in for the other. The coverage run of
+`loops_max` is shortened to 1,000 loops, which reach the same coverage points
+as the 65,535 loops that `test` runs.
+
+| CI figure | Target | Result | Make target |
+|---|---|---|---|
+| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | missed: 30.2 minutes on a machine shared with other work (load 4 to 17, mean 12), set by `coverage-chirp` (10.7 minutes of build, then 11 runs of `random_regress` of 6 to 10 minutes each); the mutants stage was stopped from outside after 3 minutes (see `doc/known_issues.rst`) | `ci` |
+| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | not measured to the end; the stages took 143 CPU minutes (mutants from the 2-core run), so two cores need at least 72 minutes | `ci` |
 
 `synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
 controller, or the interference block with `TOP=imf_ifm_top`. Each block is
