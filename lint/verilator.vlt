@@ -5,6 +5,7 @@
 // register map for software, so most units leave many of its constants unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/imf_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/imf_ifm_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/imf_cpc_pkg.sv"
 
 // Status field name
 // The queue count of the interference status is named as its register field,
