@@ -22,10 +22,8 @@ module imf_cpc_mean
 
   localparam int unsigned MaxCount = CpcRx;
   localparam int unsigned TableSize = 2 ** CpcMeanCountW;
-  localparam int unsigned LowW = 13;
-  localparam int unsigned HighW = CpcRecipW - LowW;
-  localparam int unsigned LowProdW = CpcPhaseSumW + LowW + 1;
-  localparam int unsigned HighProdW = CpcPhaseSumW + HighW + 1;
+  localparam int unsigned Rows = CpcRecipW;
+  localparam int unsigned Levels = 8;
   localparam int unsigned TotalW = CpcRecipFracW + CpcPhaseW;
   localparam logic [TotalW-1:0] Half = TotalW'(1) << (CpcRecipFracW - 1);
 
@@ -43,6 +41,58 @@ module imf_cpc_mean
 
   localparam logic [TableSize-1:0][CpcRecipW-1:0] RecipTable = recip_table();
 
+  typedef logic [Rows-1:0][TotalW-1:0] rows_t;
+  typedef logic [1:0][TotalW-1:0] words_t;
+
+  // Reduce the partial products to a sum and a carry word
+  // A tree of full adders keeps the depth at a few adder levels. The
+  // product is formed modulo 2^TotalW, which holds every bit the mean uses.
+  function automatic words_t carry_save(input rows_t rows);
+    rows_t current;
+    rows_t next;
+    int unsigned count;
+    int unsigned kept;
+    current = rows;
+    count   = Rows;
+    for (int level = 0; level < Levels; level++) begin
+      next = '0;
+      kept = 0;
+      for (int i = 0; i + 2 < Rows; i += 3) begin
+        if (i + 2 < count) begin
+          next[kept] = current[i] ^ current[i+1] ^ current[i+2];
+          next[kept+1] = ((current[i] & current[i+1]) | (current[i] & current[i+2])
+                         | (current[i+1] & current[i+2])) << 1;
+          kept += 2;
+        end
+      end
+      for (int i = 0; i < Rows; i++) begin
+        if (i >= count - count % 3 && i < count) begin
+          next[kept] = current[i];
+          kept += 1;
+        end
+      end
+      if (count > 2) begin
+        current = next;
+        count   = kept;
+      end
+    end
+    return {current[1], current[0]};
+  endfunction
+
+  // Check that the tree ends in two words
+  function automatic int unsigned tree_rows();
+    int unsigned count;
+    count = Rows;
+    for (int level = 0; level < Levels; level++) begin
+      if (count > 2) count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  if (tree_rows() > 2) begin : g_tree_check
+    $error("imf_cpc_mean: the carry-save tree needs more levels");
+  end
+
   // Stage registers
   logic                           look_valid_q;
   logic        [   CpcPhaseW-1:0] look_pivot_q;
@@ -53,8 +103,7 @@ module imf_cpc_mean
 
   logic                           prod_valid_q;
   logic        [   CpcPhaseW-1:0] prod_pivot_q;
-  logic signed [    LowProdW-1:0] prod_low_q;
-  logic signed [   HighProdW-1:0] prod_high_q;
+  words_t                         prod_words_q;
   logic                           prod_has_q;
   logic        [        TagW-1:0] prod_tag_q;
 
@@ -94,29 +143,30 @@ module imf_cpc_mean
     end
   end
 
-  // Multiply the sum by the low and the high part of the reciprocal
-  logic signed [ LowProdW-1:0] low_product;
-  logic signed [HighProdW-1:0] high_product;
+  // Multiply the sum by the reciprocal into a sum and a carry word
+  rows_t partial;
 
-  assign low_product  = LowProdW'(look_sum_q) * signed'({1'b0, look_recip_q[LowW-1:0]});
-  assign high_product = HighProdW'(look_sum_q) * signed'({1'b0, look_recip_q[CpcRecipW-1:LowW]});
+  always_comb begin
+    for (int b = 0; b < Rows; b++) begin
+      partial[b] = (TotalW'(look_sum_q) << b) & {TotalW{look_recip_q[b]}};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (look_valid_q) begin
       prod_pivot_q <= look_pivot_q;
-      prod_low_q   <= low_product;
-      prod_high_q  <= high_product;
+      prod_words_q <= carry_save(partial);
       prod_has_q   <= look_has_q;
       prod_tag_q   <= look_tag_q;
     end
   end
 
-  // Join the parts and round to the phase LSB
+  // Add the words and round to the phase LSB
   // Only the bits up to the top of the phase are formed, because the mean is
   // kept modulo one turn.
   logic [TotalW-1:0] scaled;
 
-  assign scaled = (TotalW'(prod_high_q) << LowW) + TotalW'(prod_low_q) + Half;
+  assign scaled = prod_words_q[0] + prod_words_q[1] + Half;
 
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin

@@ -724,27 +724,32 @@ module imf_cpc_solve
   // Outcome of the run
   imf_cpc_result_t result_d;
   imf_cpc_result_t result_q;
-  logic [CpcPhaseW-1:0] ref_tx_mean;
-  logic ref_tx_has;
-  logic ref_rx_has;
-  logic [CpcPhaseW-1:0] motion_abs;
+  logic [CpcPhaseW-1:0] ref_tx_mean_q;
+  logic ref_tx_has_q;
+  logic ref_rx_has_q;
+  logic [CpcPhaseW-1:0] motion_abs_q;
 
-  assign ref_tx_mean = tx_mean_q[cfg.ref_tx];
-  assign ref_tx_has  = tx_has_q[cfg.ref_tx];
-  assign ref_rx_has  = rx_has_q[cfg.ref_rx];
-  assign motion_abs  = motion_q[CpcPhaseW-1] ? -motion_q : motion_q;
+  // Pick the reference means a clock ahead
+  // The means are final long before the outcome clock, and the register
+  // takes the select by the run's reference off the subtract's path.
+  always_ff @(posedge clk_i) begin
+    ref_tx_mean_q <= tx_mean_q[cfg.ref_tx];
+    ref_tx_has_q  <= tx_has_q[cfg.ref_tx];
+    ref_rx_has_q  <= rx_has_q[cfg.ref_rx];
+    motion_abs_q  <= motion_q[CpcPhaseW-1] ? -motion_q : motion_q;
+  end
 
   always_comb begin
     result_d = result_q;
     result_d.valid = finish;
     if (finish) begin
-      result_d.ref_fault = !ref_rx_has || !ref_tx_has;
-      result_d.resid_fault = ref_rx_has && ref_tx_has && max_resid > CpcPhaseW'(cfg.resid_max);
-      result_d.motion_fault = ref_rx_has && ref_tx_has
-          && (!motion_has_q || motion_abs > CpcPhaseW'(cfg.motion_max));
+      result_d.ref_fault = !ref_rx_has_q || !ref_tx_has_q;
+      result_d.resid_fault = ref_rx_has_q && ref_tx_has_q && max_resid > CpcPhaseW'(cfg.resid_max);
+      result_d.motion_fault = ref_rx_has_q && ref_tx_has_q
+          && (!motion_has_q || motion_abs_q > CpcPhaseW'(cfg.motion_max));
       for (int t = 0; t < CpcTx; t++) begin
-        result_d.tx_has[t]   = tx_has_q[t] && ref_tx_has;
-        result_d.tx_phase[t] = result_d.tx_has[t] ? tx_mean_q[t] - ref_tx_mean : '0;
+        result_d.tx_has[t]   = tx_has_q[t] && ref_tx_has_q;
+        result_d.tx_phase[t] = result_d.tx_has[t] ? tx_mean_q[t] - ref_tx_mean_q : '0;
       end
       for (int r = 0; r < CpcRx; r++) begin
         result_d.rx_has[r]   = rx_has_q[r];
