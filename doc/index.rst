@@ -19,6 +19,7 @@ notes go into each unit's pipeline and timing.
    mash
    mon
    ifm
+   cpc_solve
    verification
    formal
    design_review
