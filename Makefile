@@ -29,6 +29,8 @@ REGS_H := $(IMF_ROOT)/sw/imf_regs.h
 REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_regs_h.py
 IFM_REGS_H := $(IMF_ROOT)/sw/imf_ifm_regs.h
 IFM_REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_ifm_regs_h.py
+CPC_REGS_H := $(IMF_ROOT)/sw/imf_cpc_regs.h
+CPC_REGS_GEN := $(PYTHON) $(IMF_ROOT)/scripts/gen_cpc_regs_h.py
 
 # Coverage and mutants
 COVERAGE_EXCLUDE := $(IMF_ROOT)/dv/coverage/exclusions.txt
@@ -56,7 +58,7 @@ help:
 	@echo "  pnr       place and route of a whole block (TOP as for synth)"
 	@echo "  equiv     prove the synthesized netlist equal to the RTL"
 	@echo "  gatesim   run a test and an unknown-state check on the netlist"
-	@echo "  regs-h    regenerate sw/imf_regs.h and sw/imf_ifm_regs.h"
+	@echo "  regs-h    regenerate sw/imf_regs.h, sw/imf_ifm_regs.h and sw/imf_cpc_regs.h"
 
 ci: lint elab formal mutants coverage test
 
@@ -71,10 +73,12 @@ check-tb: check-rtl
 regs-h:
 	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H)
 	$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H)
+	$(CPC_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_cpc_pkg.sv --out $(CPC_REGS_H)
 
 regs-h-check:
 	$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check
 	$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check
+	$(CPC_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_cpc_pkg.sv --out $(CPC_REGS_H) --check
 
 # Mutant table
 mutants-draw:
