@@ -125,6 +125,7 @@ test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
 	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
 	  --check 'ifm_regs_h=$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check' \
+	  --check 'cpc_regs_h=$(CPC_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_cpc_pkg.sv --out $(CPC_REGS_H) --check' \
 	  --check 'ifm_taper=$(PYTHON) $(IMF_ROOT)/scripts/gen_ifm_taper.py --check $(IMF_ROOT)/rtl/imf_ifm_repair.sv' \
 	  $(TEST_LISTS)
 
