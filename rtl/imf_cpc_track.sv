@@ -89,6 +89,8 @@ module imf_cpc_track
   logic [CompareW-1:0] step_high;
   logic [CompareW-1:0] step_low_q;
   logic [RoundW-1:0] round_half;
+  logic [RoundW-1:0] round_half_q;
+  logic [CpcMuW-1:0] mu_q;
 
   // Committed state
   logic [Items-1:0][CpcFiltW-1:0] filt_q;
@@ -188,12 +190,18 @@ module imf_cpc_track
   assign step_high  = CompareW'(step_limit);
   assign round_half = (RoundW'(1) << run_i.cfg.mu) >> 1;
 
-  // Keep the negative guard limit for the guard pass
+  // Keep the negative guard limit, mu and its rounding half for the passes
+  // The snapshot comes through the top's wiring, so the rounding stage starts
+  // from local flops rather than from the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_low_q <= '0;
-    end else if (result_i.valid) begin
-      step_low_q <= '0 - step_high;
+      step_low_q   <= '0;
+      mu_q         <= '0;
+      round_half_q <= '0;
+    end else if (result_i.valid && !busy) begin
+      step_low_q   <= '0 - step_high;
+      mu_q         <= run_i.cfg.mu;
+      round_half_q <= round_half;
     end
   end
 
@@ -334,8 +342,8 @@ module imf_cpc_track
   end
 
   // Stage 3, update pass: round the difference by mu
-  assign diff_half  = diff_wide + round_half;
-  assign diff_shift = $signed(diff_half) >>> run_i.cfg.mu;
+  assign diff_half  = diff_wide + round_half_q;
+  assign diff_shift = $signed(diff_half) >>> mu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
