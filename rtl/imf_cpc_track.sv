@@ -91,6 +91,7 @@ module imf_cpc_track
   logic [RoundW-1:0] round_half;
   logic [RoundW-1:0] round_half_q;
   logic [CpcMuW-1:0] mu_q;
+  logic tx_sign_q;
 
   // Committed state
   logic [Items-1:0][CpcFiltW-1:0] filt_q;
@@ -190,7 +191,7 @@ module imf_cpc_track
   assign step_high  = CompareW'(step_limit);
   assign round_half = (RoundW'(1) << run_i.cfg.mu) >> 1;
 
-  // Keep the negative guard limit, mu and its rounding half for the passes
+  // Keep the negative guard limit, mu, its rounding half and the sign
   // The snapshot comes through the top's wiring, so the rounding stage starts
   // from local flops rather than from the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,10 +199,12 @@ module imf_cpc_track
       step_low_q   <= '0;
       mu_q         <= '0;
       round_half_q <= '0;
+      tx_sign_q    <= 1'b0;
     end else if (result_i.valid && !busy) begin
       step_low_q   <= '0 - step_high;
       mu_q         <= run_i.cfg.mu;
       round_half_q <= round_half;
+      tx_sign_q    <= run_i.cfg.tx_sign;
     end
   end
 
@@ -387,7 +390,7 @@ module imf_cpc_track
   // Stage 5: round the new value to its correction
   // A transmitter code takes -X with tx_sign clear and X with it set, a
   // receiver phase always -X, so one adder with an optional inversion serves.
-  assign corr_negate = s4_item_q < ItemW'(CpcTx) ? !run_i.cfg.tx_sign : 1'b1;
+  assign corr_negate = s4_item_q < ItemW'(CpcTx) ? !tx_sign_q : 1'b1;
   assign corr_operand = corr_negate ? ~s4_filt_q : s4_filt_q;
   assign corr_addend = (s4_item_q < ItemW'(CpcTx) ? CodeHalf : PhaseHalf) + CpcFiltW'(corr_negate);
   assign corr_sum = corr_operand + corr_addend;
