@@ -19,6 +19,7 @@ notes go into each unit's pipeline and timing.
    mash
    mon
    ifm
+   cpc_regs
    verification
    formal
    design_review
