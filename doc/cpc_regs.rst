@@ -110,9 +110,8 @@ The guard pass decides whether the run is accepted, rejected or reloaded. A
 rejected run ends after it, and a failed run ends on the clock after its
 result. An accepted or reloaded run takes the update pass. The result edge
 (``done_o``) comes within 100 clocks of ``result_i.valid``, which an
-assertion and the unit bench check. At that edge
-the shadow banks become the filters and the pending corrections, and the
-estimates, the rejection count and the events are written. A bus read
+assertion and the unit bench check. At that edge the shadow banks become the
+filters and the pending corrections, and the estimates, the rejection count and the events are written. A bus read
 therefore never sees a half-updated run. The unit reads ``run_i`` and
 ``result_i`` while it works, and both stay put until the result edge.
 
