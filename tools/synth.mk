@@ -4,7 +4,8 @@ SYNTH_DIR := $(BUILD)/synth
 SYNTH_SCRIPT := $(IMF_ROOT)/tools/synth.tcl
 SYNTH_SUMMARY := $(IMF_ROOT)/tools/synth_summary.sh
 SYNTH_UNITS := imf_regs imf_seq imf_ramp imf_pd imf_mash imf_evt imf_mon imf_cal \
-  imf_ifm_regs imf_ifm_ctrl imf_ifm_detect imf_ifm_mask imf_ifm_stat imf_ifm_repair
+  imf_ifm_regs imf_ifm_ctrl imf_ifm_detect imf_ifm_mask imf_ifm_stat imf_ifm_repair \
+  imf_cpc_regs imf_cpc_track
 SYNTH_ENV = IMF_ROOT=$(IMF_ROOT) SYNTH_THREADS=$(BUILD_THREADS) SYNTH_LIST=$(RTL_LIST)
 
 .PHONY: synth synth-units synth-unit synth-env
@@ -33,12 +34,15 @@ synth-units: synth-env
 	  fi; \
 	done; exit $$status
 
+# File list of a unit's block
+UNIT_LIST = $(if $(filter imf_ifm_%,$(UNIT)),imf_ifm.f,$(if $(filter imf_cpc_%,$(UNIT)),imf_cpc.f,imf.f))
+
 synth-unit: synth-env
 	@test -n "$(UNIT)" || { echo "synth: FAILED, give UNIT=name"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/units/$(UNIT)
 	@echo "synth: $(UNIT) alone, log in $(SYNTH_DIR)/units/$(UNIT)/synth.log"
 	@$(SYNTH_ENV) SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR)/units/$(UNIT) \
-	  SYNTH_LIST=$(IMF_ROOT)/rtl/$(if $(filter imf_ifm_%,$(UNIT)),imf_ifm.f,imf.f) \
+	  SYNTH_LIST=$(IMF_ROOT)/rtl/$(UNIT_LIST) \
 	  SYNTH_SKIP_MISSING=1 $(GATESYN) $(SYNTH_SCRIPT) \
 	  > $(SYNTH_DIR)/units/$(UNIT)/synth.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/units/$(UNIT)/synth.log; \
