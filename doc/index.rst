@@ -19,7 +19,9 @@ notes go into each unit's pipeline and timing.
    mash
    mon
    ifm
+   cpc_stream
    cpc_solve
+   cpc_regs
    verification
    formal
    design_review
