@@ -364,7 +364,7 @@ module imf_cpc_ctrl
   `IMF_ASSERT(MeasInRun_A, set_meas |-> (state_q == CpcCollect) || start)
   `IMF_ASSERT(MeasTagsKnown_A, meas_q.valid |-> !$isunknown({meas_q.first, meas_q.last, meas_q.tx}))
   `IMF_ASSERT(SolveAfterFlush_A,
-              set_count && (set_role == RoleClosing) |-> ##(CpcFlushLat) solve_start_q)
+              set_count && (set_role == RoleClosing) |-> ##(CpcFlushLat+1) solve_start_q)
   `IMF_ASSERT(SolveStartState_A, solve_start_q |-> state_q == CpcSolve)
   `IMF_ASSERT(DoneInSolve_A, run_done_i |-> state_q == CpcSolve)
   `IMF_ASSERT(CountRange_A,
