@@ -107,6 +107,7 @@ package imf_cpc_scene_pkg;
     // Options
     bit down;
     int dead_chip;
+    int dead_rx;
     int clip_rx;
     real speed;
     real noise_gain;
@@ -142,6 +143,7 @@ package imf_cpc_scene_pkg;
       noise_state = 64'hA076_1D64_78BD_642F ^ {scene_seed, 32'd0};
       down = 1'b0;
       dead_chip = -1;
+      dead_rx = -1;
       clip_rx = -1;
       speed = 0.0;
       noise_gain = 1.0;
@@ -285,7 +287,7 @@ package imf_cpc_scene_pkg;
       // Start phasor and rotation per receiver and reflector
       for (int r = 0; r < CpcRx; r++) begin
         bit rx_alive;
-        rx_alive = (dead_chip < 0) || (int'(r / CpcPerChip) != dead_chip);
+        rx_alive = ((dead_chip < 0) || (int'(r / CpcPerChip) != dead_chip)) && (dead_rx != r);
         gain[r]  = (clip_rx == r) ? ClipGain : 1.0;
         for (int j = 0; j < NumReflectors; j++) begin
           real tau;
@@ -425,6 +427,7 @@ package imf_cpc_scene_pkg;
     endfunction
 
     function bit live(int unsigned t, int unsigned r);
+      if (dead_rx == r) return 1'b0;
       if (dead_chip < 0) return 1'b1;
       return (int'(t / CpcPerChip) != dead_chip) && (int'(r / CpcPerChip) != dead_chip);
     endfunction
