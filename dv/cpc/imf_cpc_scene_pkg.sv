@@ -6,7 +6,7 @@ package imf_cpc_scene_pkg;
 
   localparam real Pi = 3.14159265358979323846;
   localparam real TwoPi = 2.0 * Pi;
-  localparam real Turn = 262144.0;
+  localparam real PhaseTurn = 262144.0;
 
   // Radar
   localparam real SpeedOfLight = 299792458.0;
@@ -48,7 +48,7 @@ package imf_cpc_scene_pkg;
     real turns;
     longint value;
     turns = radians / TwoPi;
-    value = longint'($floor(turns * Turn + 0.5));
+    value = longint'($floor(turns * PhaseTurn + 0.5));
     return phase_t'(value);
   endfunction
 
@@ -56,7 +56,7 @@ package imf_cpc_scene_pkg;
   function automatic real phase_degrees(phase_t value);
     int signed_value;
     signed_value = int'($signed(value));
-    return real'(signed_value) * 360.0 / Turn;
+    return real'(signed_value) * 360.0 / PhaseTurn;
   endfunction
 
   // Wrap radians into -pi to pi
@@ -390,7 +390,7 @@ package imf_cpc_scene_pkg;
     // correction, without the geometry, in radians
     function real corrected(int unsigned t, int unsigned r, logic [CpcRxPhasesW-1:0] rx_phase);
       real rx_correction;
-      rx_correction = TwoPi * real'(rx_phase[r*CpcPhaseW+:CpcPhaseW]) / Turn;
+      rx_correction = TwoPi * real'(rx_phase[r*CpcPhaseW+:CpcPhaseW]) / PhaseTurn;
       return sign() * (tx_side(t, 1'b1) + rx_side(r)) + rx_correction;
     endfunction
 
