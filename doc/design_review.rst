@@ -424,3 +424,52 @@ Found while specifying and integrating
      - The timeline gives the real read edge, and the mask checks the margin
        at elaboration
      - ``ifm/i2_framing``, ``unit/ifm_mask/mask_random``
+
+Cascade calibration engine
+--------------------------
+
+These cases of the cascade calibration engine's plan are each checked by a
+test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
+``dv/cpc_joint/``, named here as ``make test`` prints them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A reflector that moves during a frame turns every later window's
+       phase by 4 pi d / lambda, which the solve folds into the transmitter
+       phases. At 5 cm/s the target moves 37 um over 16 chirps of 46 us,
+       6.8 degrees at 77 GHz
+     - high
+     - The frame ends with a closing window of ``ref_tx``. A run whose
+       closing window differs from the first window of ``ref_tx`` by more
+       than ``motion_max`` fails with the motion flag and changes nothing
+     - ``cpc/c2_motion``, ``cpc/scene_faults``
+   * - On a down-chirp the beat frequency is negative, so every phase, the
+       transmitted code included, enters the measured sum with the opposite
+       sign. Codes formed as for an up-chirp double the error
+     - high
+     - ``RUN.tx_sign`` gives the sign with which the recorded codes are
+       taken off the estimates and the codes are formed from the filtered
+       phases
+     - ``cpc/scene_estimation_down``, ``cpc/scene_acquisition_down``,
+       ``cpc_joint/c3_joint_down``
+   * - A transceiver that is dead for some runs must neither stop the others
+       from tracking nor be held back by the step guard when it comes back
+     - medium
+     - A transmitter or receiver without an estimate keeps its filtered
+       phase and acquired bit while the others are filtered. One that has
+       never been acquired is loaded from its first estimate
+     - ``cpc/c6_dead_recovered``
+   * - A dead transceiver that holds ``ref_rx`` leaves no receiver with an
+       estimate, so faults counted from the estimates would name every
+       transceiver
+     - medium
+     - The run fails with the reference fault, and transceiver faults come
+       from the valid channels of pass 1, so the dead transceiver alone is
+       named. A dead receiver elsewhere faults only itself
+     - ``cpc/c7_dead_reference``
