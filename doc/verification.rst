@@ -1616,3 +1616,107 @@ reach the state it aims at.
      - a reset in idle, in mid-window, in mid-drain and in the middle of a
        write, each checked against the model state, and a window after each
        reset. The cut write must end with an error
+
+Cascade calibration engine
+--------------------------
+
+The engine has a testbench of its own in ``dv/cpc/``. It drives
+``imf_cpc_top`` through its ports and checks it against a transaction-level
+model written from the part "Cascade calibration engine" of the interface
+specification and the CORDIC of the linearity monitor's note, section "Phase
+and magnitude". The model and tests were written without reading the engine's
+RTL bodies.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model ``imf_cpc_model`` steps once per rising edge with the sampled pins.
+It judges every set by the take rules at its edge, keeps the run state, the
+armed bit, the frame record and the per-transmitter counts, and accumulates
+each measured set with a reference computed from the formulas of the
+specification with ``$cos`` and ``$sin``, independent of any generated
+table. When a closing window counts, it runs the normalize, the CORDIC of the
+monitor model, the three passes, the motion check and the outcome rules, and
+it keeps every channel result. At the engine's result edge it applies the
+tracking step, the step guard, a waiting clear and the pending bank, and at
+each frame strobe it records the codes and applies pending corrections.
+
+The specification gives some timing freedom, and the model keeps it as a
+range rather than a fixed edge:
+
+* stream flags, the incomplete flag, the clip flag and the stream counters
+  may show up to 24 edges after their event (32 for the clip flag),
+* the flags and counters of a solved run and the outcome registers (``FAULT``,
+  ``CHIP_FAULT``, ``RESID``, ``MOTION``, ``EST``, ``FILT``, ``ACQUIRED``,
+  rejections and pending bit) are not compared from the closing window's
+  count to the result edge,
+* a table access whose edge s + 1 lies within 2 edges of a change between
+  idle and another state may be refused or not, and the model follows the
+  engine's answer,
+* the result edge is taken from the engine and must lie within 4,096 edges of
+  the take of the closing window's last measured set. The bench prints the
+  worst latency of each test.
+
+A flag cleared while its setting may still be pending, and a counter cleared
+while its count may still be pending, are left unchecked until the next
+event.
+
+Testbench
+~~~~~~~~~
+
+At every rising edge out of reset the monitor compares ``tx_offset_o``,
+``rx_phase_o`` and ``corr_update_o`` with the model's active bank, checks
+``irq_o`` where it is certain, checks the wait states, PSLVERR and read data
+of each access, and then steps the model. In reset every output must be low.
+Between sets the driver puts random marks, tags and data on the stream port.
+After each run the tests read every mapped register and both words of all 256
+channel results, so that the matrix words, which no port shows, are checked
+through phase, clip, valid, magnitude and exponent.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it does
+   * - ``smoke``
+     - one run over all transmitters with one chirp each
+   * - ``chirps``
+     - runs with 2, 3, 7 and 16 chirps per transmitter
+   * - ``masks``, ``ref_other``
+     - partial masks, a transceiver switched off, ``ref_tx`` and ``ref_rx``
+       other than 0 and a reference outside ``TX_MASK``
+   * - ``cont_overlap``, ``start_busy``
+     - continuous runs whose solve overlaps the next frame, and a start
+       while collecting and while solving
+   * - ``incomplete``
+     - a new frame before the closing window, and ``cont`` cleared mid-run
+   * - ``ignored_tags``, ``short_framed``
+     - tags with no bit, two bits, a disabled transmitter and extra windows,
+       short windows, framing closes and sets outside a window
+   * - ``overrun_inside``, ``overrun_after``
+     - a set refused before the last measured set drops the window, and one
+       after it leaves the window counted
+   * - ``fastest_rate``
+     - one set every 8 clocks for a full run of 17 windows of 1,024 sets
+   * - ``limits``, ``win_off``, ``clip_bits``, ``mag_min``
+     - ``len`` 64 and 4,096 with ``skip`` 4,095, the window off, clip bits
+       and the magnitude test with a dead receiver and transceiver
+   * - ``bus_errors``, ``ref_strobes``
+     - every refusal rule, strobes, and REF words with partial strobes
+   * - ``clear``
+     - a clear at once, during a solve and on the frame strobe's clock
+   * - ``reset_midrun``, ``reset_frame_gap``
+     - a reset in mid-run with an access on the first clock after it, and a
+       reset between the frame strobe and the frame's first window
+   * - ``frame_at_pending``
+     - a frame strobe at the result edge
+   * - ``step_guard``, ``tx_applied_0``, ``tx_applied_1``
+     - rejections up to ``max_rejects`` and a reload, and applied codes with
+       both signs
+   * - ``random``, ``random_init``
+     - random settings and beats on several seeds, and starts from random
+       state
