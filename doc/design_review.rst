@@ -440,7 +440,7 @@ test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
      - Severity
      - Fix
      - Test
-   * - A reflector that moves during a frame turns every later window's
+   * - C2. A reflector that moves during a frame turns every later window's
        phase by 4 pi d / lambda, which the solve folds into the transmitter
        phases. At 5 cm/s the target moves 37 um over 16 chirps of 46 us,
        6.8 degrees at 77 GHz
@@ -449,7 +449,7 @@ test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
        closing window differs from the first window of ``ref_tx`` by more
        than ``motion_max`` fails with the motion flag and changes nothing
      - ``cpc/c2_motion``, ``cpc/scene_faults``
-   * - On a down-chirp the beat frequency is negative, so every phase, the
+   * - C3. On a down-chirp the beat frequency is negative, so every phase, the
        transmitted code included, enters the measured sum with the opposite
        sign. Codes formed as for an up-chirp double the error
      - high
@@ -458,14 +458,14 @@ test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
        phases
      - ``cpc/scene_estimation_down``, ``cpc/scene_acquisition_down``,
        ``cpc_joint/c3_joint_down``
-   * - A transceiver that is dead for some runs must neither stop the others
+   * - C6. A transceiver that is dead for some runs must neither stop the others
        from tracking nor be held back by the step guard when it comes back
      - medium
      - A transmitter or receiver without an estimate keeps its filtered
        phase and acquired bit while the others are filtered. One that has
        never been acquired is loaded from its first estimate
      - ``cpc/c6_dead_recovered``
-   * - A dead transceiver that holds ``ref_rx`` leaves no receiver with an
+   * - C7. A dead transceiver that holds ``ref_rx`` leaves no receiver with an
        estimate, so faults counted from the estimates would name every
        transceiver
      - medium
