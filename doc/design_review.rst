@@ -473,3 +473,35 @@ test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
        from the valid channels of pass 1, so the dead transceiver alone is
        named. A dead receiver elsewhere faults only itself
      - ``cpc/c7_dead_reference``
+
+Review of the cascade calibration engine
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C4. A set refused for overrun shifts the NCO against the samples. The
+       window goes on after a refused set and every later sample meets the
+       previous set's reference. At 18 degrees per set a refusal at set 512
+       of 1,024 moves the window's phase by about 9 degrees on every
+       receiver, and that is folded into a_t with only the sticky overrun
+       flag to show it
+     - high
+     - A window with a set refused before its last measured set is dropped
+       whole and counted
+     - ``cpc/overrun_inside``, ``cpc/overrun_after``
+   * - C5. The frame record can differ from the codes the controller used. A
+       ``CTRL.clear`` on the sampling edge, or a reset between
+       ``frame_start_i`` and the frame's ``rx_frame_i``, leaves the engine
+       recording codes the controller did not use
+     - high
+     - Every change of ``tx_offset_o`` lands on the clock after
+       ``frame_start_i``. A record-valid bit, cleared by reset and set by
+       ``frame_start_i``, must be set before a run starts
+     - ``cpc/clear``, ``cpc/reset_frame_gap``, each followed by acquisition
+       checked against the model
