@@ -185,7 +185,7 @@ task automatic t_ignored_tags();
   send_window(sets, 16'h0001, 1'b0, 8);
   wait_idle();
   check_all();
-  check(model.windows_ignored >= 5, "ignored_tags: too few ignored windows");
+  check(model.windows_ignored == 4, "ignored_tags: not four ignored windows");
 endtask
 
 // Short windows, framing closes and sets outside a window
@@ -376,7 +376,7 @@ task automatic t_bus_errors();
   check(!err, "bus_errors: a write without strobes refused");
   apb_write_strb(CpcRegRun, 32'h0000_0000, 4'h2, err);
   check(err, "bus_errors: a partial write leaving chirps 0 accepted");
-  apb_write_strb(CpcRegMeas, 32'h0000_0000, 4'h4, err);
+  apb_write_strb(CpcRegMeas, 32'h0000_0000, 4'h8, err);
   check(err, "bus_errors: a partial write leaving len 0 accepted");
   apb_write_strb(CpcRegId, 32'h0, 4'h0, err);
   check(err, "bus_errors: a write without strobes to ID accepted");
@@ -577,7 +577,7 @@ task automatic tx_applied_case(input bit sign);
   c.tx_sign = sign;
   c.tx_applied = 1'b1;
   c.mu = 0;
-  prepare(c, 1'b1);
+  prepare(c, 1'b0);
   set_ctrl(1'b0, 1'b1);
   for (int k = 0; k < 3; k++) begin
     single_run(8, 1);

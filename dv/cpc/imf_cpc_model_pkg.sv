@@ -998,10 +998,14 @@ package imf_cpc_model_pkg;
           end else if (a >= CpcWinEstTx && a < CpcWinEstRx) begin
             int t = (a - CpcWinEstTx) >> 2;
             v = {tx_est_has[t], 13'b0, 18'(tx_est[t])};
+
+            // The specification gives no value for a missing estimate
+            if (!tx_est_has[t]) care[17:0] = '0;
             if (solving) care = '0;
           end else if (a >= CpcWinEstRx && a < 12'h200) begin
             int r = (a - CpcWinEstRx) >> 2;
             v = {rx_est_has[r], 13'b0, 18'(rx_est[r])};
+            if (!rx_est_has[r]) care[17:0] = '0;
             if (solving) care = '0;
           end else if (a >= CpcWinRef && a < CpcWinResult) begin
             int ch = (a - CpcWinRef) >> 2;

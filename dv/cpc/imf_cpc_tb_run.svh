@@ -3,7 +3,9 @@
 // Tasks and functions for tests:
 //   chan_phase[c], chan_amp[c], beat_noise  beat of channel c = 16 t + r (turns, LSBs)
 //   set_phases(tx_turns, rx_turns, spread)  channel phases from transmitter and receiver parts
-//   beat_window(tx, sets, motion)           a window of beats of transmitter tx
+//   beat_window(tx, sets, motion)           a window of beats of transmitter tx, which adds
+//                                           the REF value written and, with tx_applied, the
+//                                           recorded code as the chirp controller would
 //   write_ref_table(values)                 REF of all 256 channels
 //   program_cfg(settings)                       the settings registers from a cfg struct
 //   send_frame(spacing, gap)                frame strobe, every measured window and the
@@ -13,7 +15,9 @@
 
 real    chan_phase     [CpcChannels];
 real    chan_amp       [CpcChannels];
+real    ref_turns      [CpcChannels];
 real    close_motion = 0.0;
+bit     beat_follows_ref = 1'b1;
 int     beat_noise = 4;
 int     window_tail = 2;
 
@@ -48,15 +52,22 @@ function automatic void beat_window(ref logic [CpcSetW-1:0] sets[$], input int t
   real step;
   real ph;
   int skip;
+  real code_turns;
   sets.delete();
   step = real'(model.cfg.freq) / 4294967296.0;
+  code_turns = 0.0;
+  if (model.cfg.tx_applied) begin
+    code_turns = real'(model.record_codes[CpcCodeW*tx+:CpcCodeW]) / 256.0;
+    if (model.cfg.tx_sign) code_turns = -code_turns;
+  end
   skip = int'(model.cfg.skip);
   for (int n = 0; n < count; n++) begin
     logic [CpcSetW-1:0] set;
     for (int r = 0; r < CpcRx; r++) begin
       int c = CpcRx * tx + r;
       real v;
-      ph = step * real'(n - skip) + chan_phase[c] + motion;
+      ph = step * real'(n - skip) + chan_phase[c] + motion + code_turns;
+      if (beat_follows_ref) ph += ref_turns[c];
       v = chan_amp[c] * $cos(2.0 * 3.141592653589793 * ph);
       if (beat_noise > 0) v += real'(int'(rnd() % (2 * beat_noise + 1)) - beat_noise);
       set[CpcSampleW*r+:CpcSampleW] = 16'(saturate16(v));
@@ -70,7 +81,10 @@ function automatic int window_sets();
 endfunction
 
 task automatic write_ref_table(input int unsigned values[CpcChannels]);
-  for (int c = 0; c < CpcChannels; c++) reg_write(CpcWinRef + 12'(4 * c), values[c]);
+  for (int c = 0; c < CpcChannels; c++) begin
+    reg_write(CpcWinRef + 12'(4 * c), values[c]);
+    ref_turns[c] = real'(values[c] & 32'h3FFFF) / 262144.0;
+  end
 endtask
 
 task automatic write_ref_zero();
