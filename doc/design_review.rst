@@ -458,33 +458,6 @@ test on the radar scene. Tests of the engine are in ``dv/cpc/*.list`` and
        phases
      - ``cpc/scene_estimation_down``, ``cpc/scene_acquisition_down``,
        ``cpc_joint/c3_joint_down``
-   * - C6. A transceiver that is dead for some runs must neither stop the others
-       from tracking nor be held back by the step guard when it comes back
-     - medium
-     - A transmitter or receiver without an estimate keeps its filtered
-       phase and acquired bit while the others are filtered. One that has
-       never been acquired is loaded from its first estimate
-     - ``cpc/c6_dead_recovered``
-   * - C7. A dead transceiver that holds ``ref_rx`` leaves no receiver with an
-       estimate, so faults counted from the estimates would name every
-       transceiver
-     - medium
-     - The run fails with the reference fault, and transceiver faults come
-       from the valid channels of pass 1, so the dead transceiver alone is
-       named. A dead receiver elsewhere faults only itself
-     - ``cpc/c7_dead_reference``
-
-Review of the cascade calibration engine
-----------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 8 34 24
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Test
    * - C4. A set refused for overrun shifts the NCO against the samples. The
        window goes on after a refused set and every later sample meets the
        previous set's reference. At 18 degrees per set a refusal at set 512
@@ -505,3 +478,18 @@ Review of the cascade calibration engine
        ``frame_start_i``, must be set before a run starts
      - ``cpc/clear``, ``cpc/reset_frame_gap``, each followed by acquisition
        checked against the model
+   * - C6. A transceiver that is dead for some runs must neither stop the others
+       from tracking nor be held back by the step guard when it comes back
+     - medium
+     - A transmitter or receiver without an estimate keeps its filtered
+       phase and acquired bit while the others are filtered. One that has
+       never been acquired is loaded from its first estimate
+     - ``cpc/c6_dead_recovered``
+   * - C7. A dead transceiver that holds ``ref_rx`` leaves no receiver with an
+       estimate, so faults counted from the estimates would name every
+       transceiver
+     - medium
+     - The run fails with the reference fault, and transceiver faults come
+       from the valid channels of pass 1, so the dead transceiver alone is
+       named. A dead receiver elsewhere faults only itself
+     - ``cpc/c7_dead_reference``
