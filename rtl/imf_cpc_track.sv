@@ -461,7 +461,9 @@ module imf_cpc_track
         acq_q  <= acq_new_q;
       end
       if (commit) begin
-        est_q     <= est;
+        for (int i = 0; i < Items; i++) begin
+          est_q[i] <= est_has[i] ? est[i] : '0;
+        end
         est_has_q <= est_has;
       end
     end
