@@ -2260,11 +2260,11 @@ the value given, others to zero. Phases are in units of 2^-18 turn
    * - 0x180 + 4t
      - EST_TX t
      - RO
-     - 17:0 E_t of the last solve; 31 E_t exists
+     - 17:0 E_t of the last solve, zero when it does not exist; 31 E_t exists
    * - 0x1C0 + 4r
      - EST_RX r
      - RO
-     - 17:0 E_r of the last solve; 31 E_r exists
+     - 17:0 E_r of the last solve, zero when it does not exist; 31 E_r exists
    * - 0x400 + 4c
      - REF c (c = 16 t + r)
      - RW, idle only
