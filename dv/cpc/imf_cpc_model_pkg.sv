@@ -646,7 +646,7 @@ package imf_cpc_model_pkg;
       // Estimates of every solved run
       for (int t = 0; t < CpcTx; t++) begin
         tx_est_has[t] = sol_tx_has[t];
-        tx_est[t] = sol_tx_phase[t];
+        tx_est[t] = sol_tx_has[t] ? sol_tx_phase[t] : 0;
         if (sol_tx_has[t] && c.tx_applied) begin
           longint code = longint'(sol_run.codes[CpcCodeW*t+:CpcCodeW]);
           tx_est[t] = sign ? mod_phase(sol_tx_phase[t] + (code << 10))
@@ -655,7 +655,7 @@ package imf_cpc_model_pkg;
       end
       for (int r = 0; r < CpcRx; r++) begin
         rx_est_has[r] = sol_rx_has[r];
-        rx_est[r] = sol_rx_phase[r];
+        rx_est[r] = sol_rx_has[r] ? sol_rx_phase[r] : 0;
       end
       reg_tx_fault = sol_tx_fault;
       reg_rx_fault = sol_rx_fault;
@@ -998,14 +998,10 @@ package imf_cpc_model_pkg;
           end else if (a >= CpcWinEstTx && a < CpcWinEstRx) begin
             int t = (a - CpcWinEstTx) >> 2;
             v = {tx_est_has[t], 13'b0, 18'(tx_est[t])};
-
-            // The specification gives no value for a missing estimate
-            if (!tx_est_has[t]) care[17:0] = '0;
             if (solving) care = '0;
           end else if (a >= CpcWinEstRx && a < 12'h200) begin
             int r = (a - CpcWinEstRx) >> 2;
             v = {rx_est_has[r], 13'b0, 18'(rx_est[r])};
-            if (!rx_est_has[r]) care[17:0] = '0;
             if (solving) care = '0;
           end else if (a >= CpcWinRef && a < CpcWinResult) begin
             int ch = (a - CpcWinRef) >> 2;
