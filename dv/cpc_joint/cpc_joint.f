@@ -1,0 +1,8 @@
+// random_init_module: imf_cpc_top
+-f ${IMF_ROOT}/rtl/imf.f
+-f ${IMF_ROOT}/rtl/imf_cpc.f
++incdir+${IMF_ROOT}/dv/cpc
+${IMF_ROOT}/dv/model/imf_mon_model_pkg.sv
+${IMF_ROOT}/dv/cpc/imf_cpc_model_pkg.sv
+${IMF_ROOT}/dv/cpc/imf_cpc_scene_pkg.sv
+${IMF_ROOT}/dv/cpc_joint/imf_cpc_joint_tb.sv
