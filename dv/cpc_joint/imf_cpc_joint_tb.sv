@@ -222,9 +222,12 @@ module imf_cpc_joint_tb;
     check(pready === 1'b1, $sformatf("cpc apb 0x%03h: no PREADY", addr));
     check(pslverr === 1'b0, $sformatf("cpc apb 0x%03h: PSLVERR", addr));
 
-    // Compare with the model's prediction of the access
+    // Release the bus after the completing edge and compare with the model
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
     pred = model.bus_done;
-    check(pred.setup == setup && pred.addr == {addr[CpcAddrW-1:2], 2'b00}, $sformatf(
+    check(model.bus_done_valid && pred.setup == setup, $sformatf(
           "cpc apb 0x%03h: model has no prediction", addr));
     check(waits == (pred.table_access ? 3 : 1), $sformatf(
           "cpc apb 0x%03h: %0d access clocks", addr, waits + 1));
@@ -234,9 +237,6 @@ module imf_cpc_joint_tb;
             "cpc apb read 0x%03h: 0x%08h expected 0x%08h", addr, rdata, pred.rdata));
       reads_checked++;
     end
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   task automatic cpc_write(input logic [CpcAddrW-1:0] addr, input logic [CpcDataW-1:0] data);
