@@ -449,6 +449,7 @@ named here as ``make test`` prints them.
        (``tx_sel``, ``tx_sel_en``)
      - ``tx_select`` and ``tx_cascade`` (``tx_en_o`` with and without the
        select against the model), the joint bench's 17-chirp frame
+       (``cpc_joint/c1_joint_up``)
    * - C2. A reflector that moves during a frame turns every later window's
        phase by 4 pi d / lambda, which the solve folds into the transmitter
        phases. At 5 cm/s the target moves 37 um over 16 chirps of 46 us,
