@@ -19,6 +19,7 @@ notes go into each unit's pipeline and timing.
    mash
    mon
    ifm
+   cpc
    cpc_stream
    cpc_solve
    cpc_regs

@@ -11,10 +11,11 @@ import sys
 import tempfile
 
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
-SKIP_FILES = {"imf_pkg.sv", "imf_top.sv", "imf_ifm_pkg.sv", "imf_ifm_top.sv"}
-# Each block draws its own rows: the interference block from its files,
-# the chirp controller from the rest
-BLOCK_PREFIX = {"ifm": "imf_ifm_"}
+SKIP_FILES = {"imf_pkg.sv", "imf_top.sv", "imf_ifm_pkg.sv", "imf_ifm_top.sv",
+              "imf_cpc_pkg.sv", "imf_cpc_top.sv"}
+# Each block draws its own rows: the interference block and the cascade
+# engine from their files, the chirp controller from the rest
+BLOCK_PREFIX = {"ifm": "imf_ifm_", "cpc": "imf_cpc_"}
 SEED = "imphal-fmcw-mutants"
 REMOVED = "removed"
 
@@ -199,7 +200,7 @@ def shuffled(rows, tag):
 
 def test_names(test_dir):
     """Top-level test names, unit bench tests as unit/NAME/TEST and the tests
-    of the interference block's bench as ifm/TEST."""
+    of each block's own bench as BLOCK/TEST."""
     names = []
     for path in sorted(glob.glob(os.path.join(test_dir, "*.list"))):
         with open(path) as handle:
@@ -207,13 +208,14 @@ def test_names(test_dir):
                 words = raw.split("#")[0].split()
                 if words and words[0] not in names:
                     names.append(words[0])
-    bench = os.path.join(os.path.dirname(test_dir), "ifm")
-    for path in sorted(glob.glob(os.path.join(bench, "*.list"))):
-        with open(path) as handle:
-            for raw in handle:
-                words = raw.split("#")[0].split()
-                if words and f"ifm/{words[0]}" not in names:
-                    names.append(f"ifm/{words[0]}")
+    for block in sorted(BLOCK_PREFIX):
+        bench = os.path.join(os.path.dirname(test_dir), block)
+        for path in sorted(glob.glob(os.path.join(bench, "*.list"))):
+            with open(path) as handle:
+                for raw in handle:
+                    words = raw.split("#")[0].split()
+                    if words and f"{block}/{words[0]}" not in names:
+                        names.append(f"{block}/{words[0]}")
     unit_root = os.path.join(os.path.dirname(test_dir), "unit")
     for folder in sorted(glob.glob(os.path.join(unit_root, "*"))):
         unit = os.path.basename(folder)
@@ -235,9 +237,11 @@ def pick_test(file, names):
     unit_tests = [n for n in names if n.startswith(f"unit/{unit}/")]
     if unit_tests:
         return unit_tests[0]
-    prefix = "ifm/" if block_of(file) == "ifm" else ""
+    block = block_of(file)
+    prefix = f"{block}/" if block != "chirp" else ""
+    benches = tuple(f"{b}/" for b in BLOCK_PREFIX)
     top = [n for n in names if not n.startswith("unit/")
-           and n.startswith("ifm/") == bool(prefix)]
+           and (n.startswith(prefix) if prefix else not n.startswith(benches))]
     named = [n for n in top if unit in n]
     if named:
         return named[0]

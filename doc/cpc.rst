@@ -1,0 +1,103 @@
+Cascade calibration engine design
+=================================
+
+``imf_cpc_top`` connects five units around two RAMs. What is visible at its
+ports and registers is specified in the "Cascade calibration engine" part of
+:doc:`interface`. This document describes how the engine is built and how
+its units hand work to each other. The unit notes :doc:`cpc_stream`,
+:doc:`cpc_solve` and :doc:`cpc_regs` go into each unit's pipeline.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Unit
+     - Job
+     - Storage
+   * - ``imf_cpc_regs``
+     - APB4 slave, settings, results, status, counters, sticky flags,
+       interrupt, access to the reference table and the channel results
+       while idle
+     - flops
+   * - ``imf_cpc_ctrl``
+     - overrun and framing, window tags, run state, settings snapshot, frame
+       code record, windows per transmitter, closing window, measured sets
+     - flops
+   * - ``imf_cpc_corr``
+     - NCO, cosine and Hann tables, reference per set, two lanes of complex
+       multiply-accumulate, clip bits, flush bank, flush into the matrix
+     - 16 complex sums, flush bank, matrix RAM (256 x 128)
+   * - ``imf_cpc_solve``
+     - normalize, ``imf_cordic``, reference subtraction, validity, receiver
+       and transmitter means, residuals, motion, faults
+     - phase RAM (256 x 64)
+   * - ``imf_cpc_track``
+     - estimates, step guard, acquisition, filters, pending and active
+       corrections, clear
+     - 32 filters, pending and active banks
+
+``imf_cpc_pkg`` holds the widths, the register map and the structures that
+pass between the units. Both RAMs are ``imf_ram_sp`` and map to the ASAP7
+macros of 256 x 128 and 256 x 64 bits. The matrix word holds I in bits 47:0,
+Q in bits 95:48 and the clip bit in bit 96. The phase RAM word holds the
+reference phase in bits 17:0, the channel phase in 35:18, the magnitude in
+52:36, the exponent in 58:53, the valid bit in 59 and the clip bit in 60.
+
+Hand-over between the units
+---------------------------
+
+The register file registers every setting and command. A write that
+completes at edge c changes the settings at edge c, and the command pulses
+(arm, clear, counter clear and the clearing of ``cont``) reach the units at
+edge c + 1.
+
+The controller sends every measured set of a window that has not been
+dropped to the correlator one edge after its take, marking measured set 0
+and the last measured set. The mark of the last measured set is the window's
+count. The correlator then has the window's sums in its flush bank within 16
+clocks (``CpcFlushLat``). A measured window is flushed into the matrix, one
+read and one write per word, long before the next window's last measured
+set, which is at least 64 sets later. The closing window stays in the flush
+bank. Exactly 16 clocks after the closing window's mark the controller
+starts the solve.
+
+The solve reads the matrix through the correlator's read port, one word
+every second clock, and owns the phase RAM. While the engine does not solve,
+the register file's table requests reach the phase RAM in the clock after
+the access's first access-phase edge, and the word comes back one clock
+later. A write to the reference table is merged into the word in that clock
+and written back at once.
+
+When the solve's result is complete, the tracking unit works through the 32
+estimates twice, once for the step guard and once for the update, and writes
+the filters, acquired bits, rejection count and pending corrections at the
+run's result edge, which it signals to the controller. The controller leaves
+the solve state there. The tracking unit also owns the outputs and changes
+them only at an edge with ``frame_start_i`` high.
+
+Rates and latency
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Figure
+     - Limit
+     - Design
+   * - Input
+     - one set every 8 clocks, none lost
+     - two lanes of eight streams, one stream a clock
+   * - Flush
+     - within the next measured window (at least 512 clocks)
+     - 34 clocks
+   * - Solve
+     - result edge at most 4,096 clocks after the closing window's last
+       measured set
+     - 1,659 clocks measured with every transmitter enabled
+   * - Apply
+     - the clock after the first ``frame_start_i`` after the result
+     - the tracking unit's output registers load at that edge
