@@ -75,32 +75,44 @@ module imf_cpc_ctrl
   logic judge;
   logic old_live;
 
-  // Set 0 judgement
-  logic [CpcTx-1:0] judge_mask;
-  logic [CpcChirpsW-1:0] judge_chirps;
-  logic [CpcTxIdxW-1:0] judge_ref_tx;
-  logic [CpcSkipW-1:0] judge_skip;
-  logic [CpcLenW-1:0] judge_len;
-  logic [CpcTx-1:0][CpcWinCountW-1:0] judge_count;
+  // Set 0 judgement, for a starting run and for the running one
+  logic [CpcTx-1:0] start_open;
+  logic [CpcTx-1:0] run_open;
+  logic [CpcTx-1:0] start_ref_hot;
+  logic [CpcTx-1:0] run_ref_hot;
+  logic [CpcTx-1:0] run_fresh;
+  logic [CpcSetIdxW-1:0] start_end;
+  logic [CpcSetIdxW-1:0] run_end_index;
+  logic start_measured;
+  logic run_measured;
+  logic start_closing;
+  logic run_closing;
   logic [CpcTxIdxW-1:0] tag_tx;
   logic tag_one;
-  logic all_done;
   logic is_measured;
   logic is_closing;
   role_e new_role;
+  logic new_skip_zero;
+  logic new_len_one;
   logic [CpcSetIdxW-1:0] new_skip;
   logic [CpcSetIdxW-1:0] new_end;
 
   // Set in its window
   role_e set_role;
-  logic set_live;
-  logic [CpcSetIdxW-1:0] set_index;
-  logic [CpcSetIdxW-1:0] set_skip;
-  logic [CpcSetIdxW-1:0] set_end;
   logic [CpcTxIdxW-1:0] set_tx;
   logic set_first_win;
+  logic first_meas;
+  logic first_count;
+  logic next_in_range;
+  logic next_meas;
+  logic next_count;
   logic set_meas;
+  logic set_first;
   logic set_count;
+  logic measured_count;
+  logic closing_count;
+  logic [CpcTx-1:0] tx_hot;
+  logic [CpcTx-1:0] count_step;
   logic short_drop;
   logic framed_drop;
   logic overrun_drop;
@@ -131,49 +143,71 @@ module imf_cpc_ctrl
   assign judge = take_first && (start || ((state_q == CpcCollect) && !run_end));
 
   // Judge a window by its tags
-  assign judge_mask = start ? cfg_i.tx_mask : run_q.cfg.tx_mask;
-  assign judge_chirps = start ? cfg_i.chirps : run_q.cfg.chirps;
-  assign judge_ref_tx = start ? cfg_i.ref_tx : run_q.cfg.ref_tx;
-  assign judge_skip = start ? cfg_i.skip : run_q.cfg.skip;
-  assign judge_len = start ? cfg_i.len : run_q.cfg.len;
-  assign judge_count = start ? '0 : win_count_q;
-
+  // Both judgements come from registers and settings alone, and the take
+  // only picks one, so that the late valid does not run through the compares.
   always_comb begin
-    tag_tx   = '0;
-    all_done = 1'b1;
+    tag_tx = '0;
     for (int t = 0; t < CpcTx; t++) begin
       if (rx_tx_i[t]) begin
         tag_tx = CpcTxIdxW'(t);
       end
-      if (judge_mask[t] && (judge_count[t] < judge_chirps)) begin
-        all_done = 1'b0;
-      end
+      start_open[t] = cfg_i.tx_mask[t] && (cfg_i.chirps != '0);
+      run_open[t]   = run_q.cfg.tx_mask[t] && (win_count_q[t] < run_q.cfg.chirps);
+      run_fresh[t]  = (win_count_q[t] == '0);
     end
   end
 
+  assign start_ref_hot = CpcTx'(1) << cfg_i.ref_tx;
+  assign run_ref_hot = CpcTx'(1) << run_q.cfg.ref_tx;
   assign tag_one = $onehot(rx_tx_i);
-  assign is_measured = tag_one && judge_mask[tag_tx] && (judge_count[tag_tx] < judge_chirps);
-  assign is_closing = !is_measured && all_done && tag_one && (tag_tx == judge_ref_tx);
+  assign start_measured = tag_one && |(rx_tx_i & start_open);
+  assign run_measured = tag_one && |(rx_tx_i & run_open);
+  assign start_closing = !start_measured && (start_open == '0) && (rx_tx_i == start_ref_hot);
+  assign run_closing = !run_measured && (run_open == '0) && (rx_tx_i == run_ref_hot);
+  assign is_measured = start ? start_measured : run_measured;
+  assign is_closing = start ? start_closing : run_closing;
   assign new_role = !judge ? RoleNone : is_measured ? RoleMeasured :
       is_closing ? RoleClosing : RoleNone;
-  assign new_skip = CpcSetIdxW'(judge_skip);
-  assign new_end = CpcSetIdxW'(judge_skip) + CpcSetIdxW'(judge_len) - 1'b1;
+
+  // Find the measured sets of a new window
+  // Set 0 is the last measured set only for a skip of 0 and a len of 1.
+  assign start_end = CpcSetIdxW'(cfg_i.skip) + CpcSetIdxW'(cfg_i.len) - 1'b1;
+  assign run_end_index = CpcSetIdxW'(run_q.cfg.skip) + CpcSetIdxW'(run_q.cfg.len) - 1'b1;
+  assign new_skip = start ? CpcSetIdxW'(cfg_i.skip) : CpcSetIdxW'(run_q.cfg.skip);
+  assign new_end = start ? start_end : run_end_index;
+  assign new_skip_zero = start ? (cfg_i.skip == '0) : (run_q.cfg.skip == '0);
+  assign new_len_one = start ? (cfg_i.len == CpcLenW'(1)) : (run_q.cfg.len == CpcLenW'(1));
 
   // Place the set in its window
   // The window of an earlier set stops counting when cont ends its run.
   assign old_live = (role_q != RoleNone) && !dropped_q && !counted_q && !cont_end;
   assign set_role = take_first ? new_role : role_q;
-  assign set_live = take_first ? (new_role != RoleNone) : old_live;
-  assign set_index = take_first ? '0 : taken_q;
-  assign set_skip = take_first ? new_skip : skip_q;
-  assign set_end = take_first ? new_end : end_q;
   assign set_tx = take_first ? tag_tx : tx_q;
-  assign set_first_win = take_first ? (judge_count[tag_tx] == '0) : first_win_q;
-  assign set_meas = take && set_live && (set_index >= set_skip) && (set_index <= set_end);
-  assign set_count = set_meas && (set_index == set_end);
+  assign set_first_win = take_first ? (start || run_fresh[tag_tx]) : first_win_q;
+
+  assign first_meas = take_first && (new_role != RoleNone) && new_skip_zero;
+  assign first_count = first_meas && new_len_one;
+  assign next_in_range = (taken_q >= skip_q) && (taken_q <= end_q);
+  assign next_meas = take_next && old_live && next_in_range;
+  assign next_count = next_meas && (taken_q == end_q);
+  assign set_meas = first_meas || next_meas;
+  assign set_first = first_meas || (next_meas && (taken_q == skip_q));
+  assign set_count = first_count || next_count;
+
+  // Count by the role of the window
+  // A measured set 0 has a single tag bit, which names its transmitter.
+  assign tx_hot = CpcTx'(1) << tx_q;
+  assign measured_count = (first_count && (new_role == RoleMeasured)) ||
+      (next_count && (role_q == RoleMeasured));
+  assign closing_count = (first_count && (new_role == RoleClosing)) ||
+      (next_count && (role_q == RoleClosing));
+  assign count_step = ({CpcTx{first_count && (new_role == RoleMeasured)}} & rx_tx_i) |
+      ({CpcTx{next_count && (role_q == RoleMeasured)}} & tx_hot);
 
   // Drop windows that cannot count
-  assign short_drop = take && rx_last_i && set_live && (set_index < set_end);
+  assign short_drop = rx_last_i &&
+      ((take_first && (new_role != RoleNone) && (new_end != '0)) ||
+       (take_next && old_live && (taken_q < end_q)));
   assign framed_drop = take_first && open_q && (role_q != RoleNone) && !dropped_q &&
       !counted_q && !cont_end;
   assign overrun_drop = early && open_q && old_live && (taken_q <= end_q);
@@ -191,7 +225,7 @@ module imf_cpc_ctrl
           state_d = CpcCollect;
         end else if (run_end) begin
           state_d = CpcIdle;
-        end else if (set_count && (set_role == RoleClosing)) begin
+        end else if (closing_count) begin
           state_d = CpcSolve;
         end
       end
@@ -223,15 +257,17 @@ module imf_cpc_ctrl
         record_q       <= codes_i;
         record_valid_q <= 1'b1;
       end
-      if (start) begin
-        win_count_q <= '0;
-      end else if (set_count && (set_role == RoleMeasured)) begin
-        win_count_q[set_tx] <= win_count_q[set_tx] + 1'b1;
+      for (int t = 0; t < CpcTx; t++) begin
+        if (start) begin
+          win_count_q[t] <= '0;
+        end else if (count_step[t]) begin
+          win_count_q[t] <= win_count_q[t] + 1'b1;
+        end
       end
 
       // Start the solve when the closing sums are in the flush bank
       solve_start_q <= 1'b0;
-      if (set_count && (set_role == RoleClosing) && !start) begin
+      if (closing_count && !start) begin
         solve_wait_q <= WaitW'(1);
       end else if (solve_wait_q == WaitLast) begin
         solve_wait_q  <= '0;
@@ -290,7 +326,7 @@ module imf_cpc_ctrl
       meas_q <= '0;
     end else begin
       meas_q.valid     <= set_meas;
-      meas_q.first     <= set_meas && (set_index == set_skip);
+      meas_q.first     <= set_first;
       meas_q.last      <= set_count;
       meas_q.tx        <= set_tx;
       meas_q.first_win <= set_first_win;
@@ -363,12 +399,12 @@ module imf_cpc_ctrl
   `IMF_ASSERT(RunStable_A, (state_q != CpcIdle) && !start |=> $stable(run_q))
   `IMF_ASSERT(MeasInRun_A, set_meas |-> (state_q == CpcCollect) || start)
   `IMF_ASSERT(MeasTagsKnown_A, meas_q.valid |-> !$isunknown({meas_q.first, meas_q.last, meas_q.tx}))
-  `IMF_ASSERT(SolveAfterFlush_A,
-              set_count && (set_role == RoleClosing) |-> ##(CpcFlushLat+1) solve_start_q)
+  `IMF_ASSERT(SolveAfterFlush_A, closing_count |-> ##(CpcFlushLat+1) solve_start_q)
   `IMF_ASSERT(SolveStartState_A, solve_start_q |-> state_q == CpcSolve)
   `IMF_ASSERT(DoneInSolve_A, run_done_i |-> state_q == CpcSolve)
-  `IMF_ASSERT(CountRange_A,
-              set_count && (set_role == RoleMeasured) |-> win_count_q[set_tx] < run_q.cfg.chirps)
+  `IMF_ASSERT(CountRange_A, measured_count |-> win_count_q[set_tx] < run_q.cfg.chirps)
+  `IMF_ASSERT(CountOneTx_A, $onehot0(count_step))
+  `IMF_ASSERT(CountTx_A, measured_count |-> count_step == (CpcTx'(1) << set_tx))
   `IMF_ASSERT(OneDropCarry_A, drops <= 2'd2)
 
 endmodule
