@@ -20,8 +20,9 @@ module imf_cpc_corr
   localparam int unsigned CosAddrW = CpcQuarterW + 1;
   localparam int unsigned HannAddrW = CpcTabAddrW;
   localparam int unsigned HalfW = CpcSumW / 2;
-  localparam int unsigned PartW = 8;
-  localparam int unsigned PartProdW = CpcSampleW + PartW + 1;
+  localparam int unsigned DigitW = 4;
+  localparam int unsigned Digits = CpcRefW / DigitW;
+  localparam int unsigned PartProdW = CpcSampleW + DigitW + 1;
   localparam int unsigned WinProdW = CpcCosW + CpcWinW + 1;
   localparam int unsigned RefStages = 6;
   localparam int unsigned FlushWords = CpcRx;
@@ -39,6 +40,7 @@ module imf_cpc_corr
   typedef logic signed [CpcProdW-1:0] prod_t;
   typedef logic signed [PartProdW-1:0] part_t;
   typedef logic signed [WinProdW-1:0] win_prod_t;
+  typedef part_t [Digits-1:0] parts_t;
 
   // Pipeline control of one stream beat
   typedef struct packed {
@@ -842,8 +844,40 @@ module imf_cpc_corr
     return sample[CpcSampleW-1] ? -wide : wide;
   endfunction
 
+  // Multiply by one 4-bit digit of a factor
+  // Only the top digit of a signed factor carries the sign.
+  function automatic part_t digit_product(logic [CpcSampleW-1:0] value, logic [CpcRefW-1:0] factor,
+                                          int unsigned digit, logic factor_signed);
+    logic signed [DigitW:0] slice;
+    slice = {
+      factor_signed && (digit == Digits - 1) && factor[CpcRefW-1], factor[digit*DigitW+:DigitW]
+    };
+    return part_t'($signed(value) * slice);
+  endfunction
+
+  function automatic parts_t digit_products(logic [CpcSampleW-1:0] value,
+                                            logic [CpcRefW-1:0] factor, logic factor_signed);
+    parts_t parts;
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      parts[digit] = digit_product(value, factor, digit, factor_signed);
+    end
+    return parts;
+  endfunction
+
+  // Add the digit products at their weights
+  function automatic win_prod_t digit_sum(parts_t parts);
+    win_prod_t sum;
+    sum = '0;
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      sum = sum + (win_prod_t'(parts[digit]) <<< (digit * DigitW));
+    end
+    return sum;
+  endfunction
+
 
   // Next reference
+  logic [CpcNcoW-1:0] freq_q;
+  logic [CpcNcoW-1:0] win_step_q;
   logic [CpcNcoW-1:0] nco_q;
   logic [CpcNcoW-1:0] win_phase_q;
   logic [RefStages-1:0] ref_stage_q;
@@ -864,10 +898,8 @@ module imf_cpc_corr
   ref_t sin_d_q;
   ref_t cos_dd_q;
   ref_t sin_dd_q;
-  part_t cos_part_hi_q;
-  part_t cos_part_lo_q;
-  part_t sin_part_hi_q;
-  part_t sin_part_lo_q;
+  parts_t cos_parts_q;
+  parts_t sin_parts_q;
   win_prod_t cos_win;
   win_prod_t sin_win;
   ref_t cos_win_q;
@@ -886,14 +918,17 @@ module imf_cpc_corr
   beat_ctl_t mul_ctl_q;
   beat_ctl_t prod_ctl_q;
   beat_ctl_t low_ctl_q;
-  part_t [CpcLanes-1:0] i_part_hi_q;
-  part_t [CpcLanes-1:0] i_part_lo_q;
-  part_t [CpcLanes-1:0] q_part_hi_q;
-  part_t [CpcLanes-1:0] q_part_lo_q;
+  parts_t [CpcLanes-1:0] i_parts_q;
+  parts_t [CpcLanes-1:0] q_parts_q;
   logic [CpcLanes-1:0] mul_clip_q;
   prod_t [CpcLanes-1:0] prod_i_q;
   prod_t [CpcLanes-1:0] prod_q_q;
   logic [CpcLanes-1:0] prod_clip_q;
+  logic [CpcLanes-1:0][HalfW-1:0] old_low_i_q;
+  logic [CpcLanes-1:0][HalfW-1:0] old_low_q_q;
+  logic [CpcLanes-1:0][HalfW-1:0] old_top_i_q;
+  logic [CpcLanes-1:0][HalfW-1:0] old_top_q_q;
+  logic [CpcLanes-1:0] old_clip_q;
   logic [CpcLanes-1:0][HalfW:0] low_i_q;
   logic [CpcLanes-1:0][HalfW:0] low_q_q;
   logic [CpcLanes-1:0][HalfW-1:0] top_i_q;
@@ -939,16 +974,26 @@ module imf_cpc_corr
   logic [CpcMatrixW-1:0] ram_rdata;
 
   // Advance the phases of the next set
+  // Keep the steps of the window, so that later sets add registers only
+  // The snapshot cannot change inside a window, because a run only starts on
+  // a set 0, which ends the window before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      freq_q      <= '0;
+      win_step_q  <= '0;
       nco_q       <= '0;
       win_phase_q <= '0;
       ref_stage_q <= '0;
     end else begin
       ref_stage_q <= {ref_stage_q[RefStages-2:0], meas_i.valid};
-      if (meas_i.valid) begin
-        nco_q       <= (meas_i.first ? '0 : nco_q) + run_i.cfg.freq;
-        win_phase_q <= (meas_i.first ? '0 : win_phase_q) + run_i.cfg.win_step;
+      if (meas_i.valid && meas_i.first) begin
+        freq_q      <= run_i.cfg.freq;
+        win_step_q  <= run_i.cfg.win_step;
+        nco_q       <= run_i.cfg.freq;
+        win_phase_q <= run_i.cfg.win_step;
+      end else if (meas_i.valid) begin
+        nco_q       <= nco_q + freq_q;
+        win_phase_q <= win_phase_q + win_step_q;
       end
     end
   end
@@ -995,17 +1040,15 @@ module imf_cpc_corr
   // Window the reference in two stages
   always_ff @(posedge clk_i) begin
     if (ref_stage_q[3]) begin
-      cos_part_hi_q <= part_t'(cos_q * $signed({1'b0, hann_d_q[CpcWinW-1:PartW]}));
-      cos_part_lo_q <= part_t'(cos_q * $signed({1'b0, hann_d_q[PartW-1:0]}));
-      sin_part_hi_q <= part_t'(sin_q * $signed({1'b0, hann_d_q[CpcWinW-1:PartW]}));
-      sin_part_lo_q <= part_t'(sin_q * $signed({1'b0, hann_d_q[PartW-1:0]}));
-      cos_d_q       <= cos_q;
-      sin_d_q       <= sin_q;
+      cos_parts_q <= digit_products(cos_q, hann_d_q, 1'b0);
+      sin_parts_q <= digit_products(sin_q, hann_d_q, 1'b0);
+      cos_d_q     <= cos_q;
+      sin_d_q     <= sin_q;
     end
   end
 
-  assign cos_win = (win_prod_t'(cos_part_hi_q) <<< PartW) + win_prod_t'(cos_part_lo_q);
-  assign sin_win = (win_prod_t'(sin_part_hi_q) <<< PartW) + win_prod_t'(sin_part_lo_q);
+  assign cos_win = digit_sum(cos_parts_q);
+  assign sin_win = digit_sum(sin_parts_q);
 
   always_ff @(posedge clk_i) begin
     if (ref_stage_q[4]) begin
@@ -1065,46 +1108,39 @@ module imf_cpc_corr
   end
 
   // Multiply the samples in two stages
+  // The first stage forms four digit products per reference and the second
+  // adds them, which keeps the rows of each stage short.
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < CpcLanes; lane++) begin
-      i_part_hi_q[lane] <= part_t'($signed(
-          lane_data_q[lane][0]
-      ) * $signed(
-          cur_cos_q[CpcRefW-1:PartW]
-      ));
-      i_part_lo_q[lane] <= part_t'($signed(
-          lane_data_q[lane][0]
-      ) * $signed(
-          {1'b0, cur_cos_q[PartW-1:0]}
-      ));
-      q_part_hi_q[lane] <= part_t'($signed(
-          lane_data_q[lane][0]
-      ) * $signed(
-          cur_neg_sin_q[CpcRefW-1:PartW]
-      ));
-      q_part_lo_q[lane] <= part_t'($signed(
-          lane_data_q[lane][0]
-      ) * $signed(
-          {1'b0, cur_neg_sin_q[PartW-1:0]}
-      ));
-      mul_clip_q[lane] <= magnitude(lane_data_q[lane][0]) >= {1'b0, clip_level_q};
-      prod_i_q[lane] <= (prod_t'(i_part_hi_q[lane]) <<< PartW) + prod_t'(i_part_lo_q[lane]);
-      prod_q_q[lane] <= (prod_t'(q_part_hi_q[lane]) <<< PartW) + prod_t'(q_part_lo_q[lane]);
+      i_parts_q[lane]   <= digit_products(lane_data_q[lane][0], cur_cos_q, 1'b1);
+      q_parts_q[lane]   <= digit_products(lane_data_q[lane][0], cur_neg_sin_q, 1'b1);
+      mul_clip_q[lane]  <= magnitude(lane_data_q[lane][0]) >= {1'b0, clip_level_q};
+      prod_i_q[lane]    <= prod_t'(digit_sum(i_parts_q[lane]));
+      prod_q_q[lane]    <= prod_t'(digit_sum(q_parts_q[lane]));
       prod_clip_q[lane] <= mul_clip_q[lane];
+    end
+  end
+
+  // Read the stored sums of the stream ahead of the adds
+  // A stream's sums were written at least four clocks before, so each half
+  // is read one stage before its add, away from the adder.
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < CpcLanes; lane++) begin
+      old_low_i_q[lane] <= mul_ctl_q.first ? '0 : sum_i_q[lane][mul_ctl_q.beat][HalfW-1:0];
+      old_low_q_q[lane] <= mul_ctl_q.first ? '0 : sum_q_q[lane][mul_ctl_q.beat][HalfW-1:0];
+      old_top_i_q[lane] <= prod_ctl_q.first ? '0 : sum_i_q[lane][prod_ctl_q.beat][CpcSumW-1:HalfW];
+      old_top_q_q[lane] <= prod_ctl_q.first ? '0 : sum_q_q[lane][prod_ctl_q.beat][CpcSumW-1:HalfW];
+      old_clip_q[lane]  <= !prod_ctl_q.first && sum_clip_q[lane][prod_ctl_q.beat];
     end
   end
 
   // Add the low halves
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < CpcLanes; lane++) begin
-      low_i_q[lane] <= (prod_ctl_q.first ? '0 :
-          {1'b0, sum_i_q[lane][prod_ctl_q.beat][HalfW-1:0]}) +
-          {1'b0, prod_i_q[lane][HalfW-1:0]};
-      low_q_q[lane] <= (prod_ctl_q.first ? '0 :
-          {1'b0, sum_q_q[lane][prod_ctl_q.beat][HalfW-1:0]}) +
-          {1'b0, prod_q_q[lane][HalfW-1:0]};
-      top_i_q[lane] <= HalfW'($signed(prod_i_q[lane][CpcProdW-1:HalfW]));
-      top_q_q[lane] <= HalfW'($signed(prod_q_q[lane][CpcProdW-1:HalfW]));
+      low_i_q[lane]    <= {1'b0, old_low_i_q[lane]} + {1'b0, prod_i_q[lane][HalfW-1:0]};
+      low_q_q[lane]    <= {1'b0, old_low_q_q[lane]} + {1'b0, prod_q_q[lane][HalfW-1:0]};
+      top_i_q[lane]    <= HalfW'($signed(prod_i_q[lane][CpcProdW-1:HalfW]));
+      top_q_q[lane]    <= HalfW'($signed(prod_q_q[lane][CpcProdW-1:HalfW]));
       low_clip_q[lane] <= prod_clip_q[lane];
     end
   end
@@ -1113,17 +1149,12 @@ module imf_cpc_corr
   always_comb begin
     for (int lane = 0; lane < CpcLanes; lane++) begin
       sum_i_next[lane] = {
-        (low_ctl_q.first ? '0 : sum_i_q[lane][low_ctl_q.beat][CpcSumW-1:HalfW]) +
-            top_i_q[lane] + HalfW'(low_i_q[lane][HalfW]),
-        low_i_q[lane][HalfW-1:0]
+        old_top_i_q[lane] + top_i_q[lane] + HalfW'(low_i_q[lane][HalfW]), low_i_q[lane][HalfW-1:0]
       };
       sum_q_next[lane] = {
-        (low_ctl_q.first ? '0 : sum_q_q[lane][low_ctl_q.beat][CpcSumW-1:HalfW]) +
-            top_q_q[lane] + HalfW'(low_q_q[lane][HalfW]),
-        low_q_q[lane][HalfW-1:0]
+        old_top_q_q[lane] + top_q_q[lane] + HalfW'(low_q_q[lane][HalfW]), low_q_q[lane][HalfW-1:0]
       };
-      sum_clip_next[lane] = (!low_ctl_q.first && sum_clip_q[lane][low_ctl_q.beat]) ||
-          low_clip_q[lane];
+      sum_clip_next[lane] = old_clip_q[lane] || low_clip_q[lane];
     end
   end
 
@@ -1271,8 +1302,12 @@ module imf_cpc_corr
   // Leave the settings that the solve and tracking use
   // verilator lint_off UNUSEDSIGNAL
   logic unused_run;
+  logic unused_first;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_run = ^run_i;
+  assign unused_run   = ^run_i;
+
+  // Leave the first mark of the add stage, since the stored sums were read before
+  assign unused_first = low_ctl_q.first;
 
   // Check the stream, the lanes and the flush
 `ifndef SYNTHESIS
@@ -1305,6 +1340,9 @@ module imf_cpc_corr
       LaneBeats_A,
       beat_q.valid && (beat_q.beat != LastBeat) && !meas_i.valid |=> beat_q.valid && (beat_q.beat == $past
       (beat_q.beat) + 1'b1))
+  `IMF_ASSERT(
+      StepsKept_A,
+      meas_i.valid && !meas_i.first |-> (freq_q == run_i.cfg.freq) && (win_step_q == run_i.cfg.win_step))
   `IMF_ASSERT(RefReady_A, meas_i.valid |-> (ref_stage_q[RefStages-2:0] == '0))
   `IMF_ASSERT(BankOneLast_A, meas_i.valid && meas_i.last |-> !bank_pending_q)
   `IMF_ASSERT(BankInTime_A, meas_i.valid && meas_i.last |-> ##(CpcFlushLat-1) !bank_pending_q)
