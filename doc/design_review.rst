@@ -425,11 +425,13 @@ Found while specifying and integrating
        at elaboration
      - ``ifm/i2_framing``, ``unit/ifm_mask/mask_random``
 
-Cascade phase-calibration engine
---------------------------------
+Cascade calibration engine
+--------------------------
 
-The review of the cascade phase-calibration engine found a fault in the chirp
-controller, which release 1.2 of ``imf_top`` fixes.
+The review of the cascade calibration engine's plan found one fault in the
+chirp controller, which release 1.2 of ``imf_top`` fixes (C1), and six in the
+engine. Tests of the engine are in ``dv/cpc/*.list`` and ``dv/cpc_joint/``,
+named here as ``make test`` prints them.
 
 .. list-table::
    :header-rows: 1
@@ -447,3 +449,57 @@ controller, which release 1.2 of ``imf_top`` fixes.
        (``tx_sel``, ``tx_sel_en``)
      - ``tx_select`` and ``tx_cascade`` (``tx_en_o`` with and without the
        select against the model), the joint bench's 17-chirp frame
+       (``cpc_joint/c1_joint_up``)
+   * - C2. A reflector that moves during a frame turns every later window's
+       phase by 4 pi d / lambda, which the solve folds into the transmitter
+       phases. At 5 cm/s the target moves 37 um over 16 chirps of 46 us,
+       6.8 degrees at 77 GHz
+     - high
+     - The frame ends with a closing window of ``ref_tx``. A run whose
+       closing window differs from the first window of ``ref_tx`` by more
+       than ``motion_max`` fails with the motion flag and changes nothing
+     - ``cpc/c2_motion``, ``cpc/scene_faults``
+   * - C3. On a down-chirp the beat frequency is negative, so every phase, the
+       transmitted code included, enters the measured sum with the opposite
+       sign. Codes formed as for an up-chirp double the error
+     - high
+     - ``RUN.tx_sign`` gives the sign with which the recorded codes are
+       taken off the estimates and the codes are formed from the filtered
+       phases
+     - ``cpc/scene_estimation_down``, ``cpc/scene_acquisition_down``,
+       ``cpc_joint/c3_joint_down``
+   * - C4. A set refused for overrun shifts the NCO against the samples. The
+       window goes on after a refused set and every later sample meets the
+       previous set's reference. At 18 degrees per set a refusal at set 512
+       of 1,024 moves the window's phase by about 9 degrees on every
+       receiver, and that is folded into a_t with only the sticky overrun
+       flag to show it
+     - high
+     - A window with a set refused before its last measured set is dropped
+       whole and counted
+     - ``cpc/overrun_inside``, ``cpc/overrun_after``
+   * - C5. The frame record can differ from the codes the controller used. A
+       ``CTRL.clear`` on the sampling edge, or a reset between
+       ``frame_start_i`` and the frame's ``rx_frame_i``, leaves the engine
+       recording codes the controller did not use
+     - high
+     - Every change of ``tx_offset_o`` lands on the clock after
+       ``frame_start_i``. A record-valid bit, cleared by reset and set by
+       ``frame_start_i``, must be set before a run starts
+     - ``cpc/clear``, ``cpc/reset_frame_gap``, each followed by acquisition
+       checked against the model
+   * - C6. A transceiver that is dead for some runs must neither stop the others
+       from tracking nor be held back by the step guard when it comes back
+     - medium
+     - A transmitter or receiver without an estimate keeps its filtered
+       phase and acquired bit while the others are filtered. One that has
+       never been acquired is loaded from its first estimate
+     - ``cpc/c6_dead_recovered``
+   * - C7. A dead transceiver that holds ``ref_rx`` leaves no receiver with an
+       estimate, so faults counted from the estimates would name every
+       transceiver
+     - medium
+     - The run fails with the reference fault, and transceiver faults come
+       from the valid channels of pass 1, so the dead transceiver alone is
+       named. A dead receiver elsewhere faults only itself
+     - ``cpc/c7_dead_reference``
