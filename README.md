@@ -180,6 +180,8 @@ the interference block with `TOP=imf_ifm_top`.
 
 ### Chirp synthesizer controller
 
+The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
+
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Sync to first chirp | 12 PFD cycles, zero variance over 1,000 frames | 12 cycles on all 1,000 frames, variance 0, sync on each of the three clocks of a PFD cycle | `test` (`sync_latency`) |
@@ -193,15 +195,15 @@ the interference block with `TOP=imf_ifm_top`.
 | Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +31.6 ps (`pstrb_i` to the read data register of `imf_regs`) | `synth` |
-| Worst slack of each unit alone, slow corner, before buffering | | `imf_pd` +123.8 ps, `imf_seq` +129.8 ps, `imf_ramp` +160.9 ps, `imf_mon` +277.4 ps, `imf_evt` +298.4 ps, `imf_regs` +322.9 ps, `imf_mash` +367.8 ps, and `imf_cal` -158.2 ps on a path from its configuration port with the unit's port budget (see `doc/known_issues.rst`) | `synth-units` |
-| Cells after synthesis | | 66,825 cells, 15,853 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset, 44 s | `equiv` |
-| Netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim` |
-| Layout, whole design | every net routed, no DRC violation | 84,674 cells with buffers, 23,398 um2, utilization 42.0%, every net routed, 0 router DRC violations | `pnr` |
-| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +317.8 ps, hold +48.7 ps; fast corner: setup +960.5 ps, hold +20.9 ps | `pnr` |
-| Routed netlist equal to RTL | proved | proved from reset, 43 s | `pnr` |
-| Routed netlist runs a test, leaves reset known | pass | `recipe` passes, every control output known after reset | `gatesim-routed` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +11.5 ps (`u_pd.a_step_q[0]` to `u_pd.pos_q[30]`, the predistortion position add of `imf_pd`) | `synth` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_pd` +123.8 ps, `imf_seq` +125.1 ps, `imf_ramp` +160.9 ps, `imf_regs` +168.7 ps, `imf_mon` +277.4 ps, `imf_evt` +313.5 ps, `imf_mash` +367.8 ps, and `imf_cal` -158.2 ps on a path from its configuration port with the unit's port budget (see `doc/known_issues.rst`) | `synth-unit UNIT=<unit>` for each of the eight units |
+| Cells after synthesis | | 67,317 cells, 16,017 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset, 71 s | `equiv` |
+| Netlist runs a test, leaves reset known | pass | `recipe` passes, and `reset_midframe` leaves every output known after each of 3 reset releases (0 unknowns in 9,228 clocks) | `gatesim` |
+| Layout, whole design | every net routed, no DRC violation | 86,527 cells with buffers, 23,764 um2, utilization 42.4%, all 85,741 nets routed, 0 router DRC violations | `pnr` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +220.9 ps, hold +49.2 ps; fast corner: setup +910.7 ps, hold +22.5 ps | `pnr` |
+| Routed netlist equal to RTL | proved | proved from reset, 62 s | `pnr` |
+| Routed netlist runs a test, leaves reset known | pass | `recipe` passes, and `reset_midframe` leaves every output known after each of 3 reset releases (0 unknowns in 9,228 clocks) | `gatesim-routed` |
 
 ### Interference detection and repair
 
