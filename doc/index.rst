@@ -19,6 +19,10 @@ notes go into each unit's pipeline and timing.
    mash
    mon
    ifm
+   cpc
+   cpc_stream
+   cpc_solve
+   cpc_regs
    verification
    formal
    design_review
