@@ -11,10 +11,12 @@ COVERAGE_MIN ?= 90
 
 # Design and bench
 # TOP picks the block that synthesis, layout and sign-off build: imf_top,
-# the chirp controller, or imf_ifm_top, the interference block
+# the chirp controller, imf_ifm_top, the interference block, or imf_cpc_top,
+# the cascade calibration engine
 TOP ?= imf_top
 TB_TOP := imf_tb
-RTL_LIST := $(IMF_ROOT)/rtl/$(if $(filter imf_ifm_top,$(TOP)),imf_ifm.f,imf.f)
+RTL_LIST := $(IMF_ROOT)/rtl/$(if $(filter imf_ifm_top,$(TOP)),imf_ifm.f,$(if \
+  $(filter imf_cpc_top,$(TOP)),imf_cpc.f,imf.f))
 TB_LIST := $(IMF_ROOT)/dv/tb/imf_tb.f
 TEST_LISTS := $(sort $(wildcard $(IMF_ROOT)/dv/tests/*.list))
 UNIT_DIR := $(IMF_ROOT)/dv/unit
