@@ -31,6 +31,9 @@ GATESIM_GATE_LIST := $(IMF_ROOT)/dv/gate/imf_ifm_gate.f
 GATESIM_TB_LIST := $(IMF_ROOT)/dv/gate/imf_ifm_gate_tb.f
 GATESIM_TB_TOP := imf_ifm_tb
 GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_ifm_gate_xcheck.sv
+else ifeq ($(TOP),imf_cpc_top)
+# The engine has no netlist bench yet, so its gatesim runs fail at once
+GATESIM_GATE_LIST :=
 else
 GATESIM_TEST ?= recipe
 GATESIM_XTEST ?= reset_midframe
@@ -46,7 +49,7 @@ GATESIM_CELLS = $(wildcard $(SIGNOFF_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT
 GATESIM_RUN = $(POPPY) sim $(SIM_OPTS) -nospecify +define+IMF_NETLIST \
   $(addprefix -v ,$(GATESIM_CELLS)) -f $(GATESIM_GATE_LIST)
 
-.PHONY: equiv equiv-routed gatesim gatesim-routed signoff-netlist
+.PHONY: equiv equiv-routed gatesim gatesim-bench gatesim-routed signoff-netlist
 
 # Synthesize the macro build with its inner stages, below eqcheck's folder
 signoff-netlist: synth-env check-rtl
@@ -170,11 +173,16 @@ define gatesim_runs
 	done; exit $$status
 endef
 
-gatesim: signoff-netlist check-tb
+# Refuse a block without a netlist bench before anything is built
+gatesim-bench:
+	@test -n "$(GATESIM_GATE_LIST)" || \
+	  { echo "gatesim: FAILED, $(TOP) has no netlist bench"; exit 1; }
+
+gatesim: gatesim-bench signoff-netlist check-tb
 	$(call gatesim_runs,$(GATESIM_DIR),$(EQCHECK_NETLIST))
 
 # Run the same two tests on the routed netlist of the whole design
-gatesim-routed: check-tb
+gatesim-routed: gatesim-bench check-tb
 	@test "$(PNR_TOP)" = "$(TOP)" || \
 	  { echo "gatesim: FAILED, the bench needs the whole design, not $(PNR_TOP)"; exit 1; }
 	@test -s $(PNR_RESULTS)/6_final.v || \
