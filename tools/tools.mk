@@ -40,7 +40,8 @@ PROPS_LIST_REF := $(ROOT_REF)/formal/props.f
 # build check. A new block adds its pair here.
 IFM_TOP := imf_ifm_top
 IFM_RTL_LIST := $(IMF_ROOT)/rtl/imf_ifm.f
-CHECK_TOPS := imf_top=$(IMF_ROOT)/rtl/imf.f $(IFM_TOP)=$(IFM_RTL_LIST)
+CHECK_TOPS := imf_top=$(IMF_ROOT)/rtl/imf.f $(IFM_TOP)=$(IFM_RTL_LIST) \
+  imf_cpc_top=$(IMF_ROOT)/rtl/imf_cpc.f
 
 # Run a command once per checked top, with $$top and $$list set, and fail
 # after all tops when any of them failed
@@ -117,7 +118,7 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
 
 # Bench folders below dv/ that the runner takes with --bench, their tests
 # labelled FOLDER/NAME. A new block adds its bench and joint bench here.
-SIM_BENCHES := ifm ifm_joint
+SIM_BENCHES := ifm ifm_joint cpc cpc_joint
 
 RUNNER := $(PYTHON) $(IMF_ROOT)/scripts/run_tests.py
 # Tests that take minutes, started before the rest in every run. The
@@ -139,6 +140,7 @@ test:
 	  --check 'ifm_regs_h=$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check' \
 	  --check 'cpc_regs_h=$(CPC_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_cpc_pkg.sv --out $(CPC_REGS_H) --check' \
 	  --check 'ifm_taper=$(PYTHON) $(IMF_ROOT)/scripts/gen_ifm_taper.py --check $(IMF_ROOT)/rtl/imf_ifm_repair.sv' \
+	  --check 'cpc_tables=$(PYTHON) $(IMF_ROOT)/scripts/gen_cpc_tables.py --check $(IMF_ROOT)/rtl/imf_cpc_corr.sv' \
 	  $(TEST_LISTS)
 
 # Coverage
