@@ -153,7 +153,7 @@ def main():
           f"({', '.join(r['id'] for r in removed) or 'none'})", flush=True)
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
-    waived = [r for r in rows if r["status"].startswith(SKIPPED)]
+    waived = [r for r in rows if r["status"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED}")
         return 1
