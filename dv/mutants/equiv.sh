@@ -2,18 +2,27 @@
 # Mutant equivalence check
 
 # Nets named after OUT stay unmatched, for registers that only the mutant sets
-# differently and the logic they alone feed.
+# differently and the logic they alone feed. The outputs of the instances
+# named in CUT become inputs shared by both sides, cut from their drivers, so
+# that a proof of the logic around unchanged units need not go through them.
 set -euo pipefail
 gold=$1 gate=$2 top=$3 out=$4
 shift 4
 mkdir -p "$out"
 printf '%s\n' "$@" > "$out/blacklist"
 read_design() {
-  local files="$1/imf_pkg.sv $1/imf_ram_sp.sv $1/$top.sv"
+  local files
+  files=$( (ls "$1"/*_pkg.sv; ls "$1"/*.sv | grep -v _pkg.sv) | tr '\n' ' ')
   cat <<EOS
 read_slang -D SYNTHESIS -I $1 --top $top $files
 hierarchy -top $top
-proc; flatten; opt_clean; memory -nomap; memory_map; opt_clean; async2sync
+proc; flatten
+EOS
+  for instance in ${CUT:-}; do
+    echo "expose -input w:$instance.*_o"
+  done
+  cat <<EOS
+opt_clean; memory -nomap; memory_map; opt_clean; async2sync
 design -stash $2
 EOS
 }
