@@ -1,8 +1,8 @@
 # Imphal-FMCW
 
-Version 1.1
+Version 1.2
 
-Imphal-FMCW holds two blocks for a 76 to 81 GHz imaging radar, in
+Imphal-FMCW holds three blocks for a 76 to 81 GHz imaging radar, in
 SystemVerilog for ASAP7 at 480 MHz, each with its own 32-bit APB4 register
 port.
 
@@ -17,6 +17,13 @@ The interference detection and repair block (`imf_ifm_top`) takes the 16
 receive ADC streams, finds the samples that another radar's chirp has
 corrupted, and zeroes them behind a raised-cosine taper before the range FFT
 sees them, with a fixed latency of 64 sets plus 24 clocks.
+
+The cascade phase-calibration engine (`imf_cpc_top`) measures the phase of
+each of the 256 virtual channels of a cascade of four transceivers on a known
+reflection, splits it into one phase per transmitter and one per receiver,
+filters these over runs and puts out an 8-bit code per transmitter, which the
+chirp controller adds to its phase words from the next frame on, and an
+18-bit phase per receiver for the range processing.
 
 ## Chirp synthesizer controller
 
@@ -72,7 +79,11 @@ sees them, with a fixed latency of 64 sets plus 24 clocks.
   interpolation and a loop-delay advance
 - Closed-loop calibration from a CORDIC linearity monitor, with rms,
   convergence and divergence reporting
-- Phase codes for 16 transmitters, changed at each chirp start
+- Phase codes for 16 transmitters, changed at each chirp start, with a
+  correction code per transmitter sampled at each frame's first chirp and a
+  frame strobe for the cascade engine
+- A per-chirp transmitter select, so that one profile gives 16
+  single-transmitter chirps
 
 ## Interference detection and repair
 
@@ -130,6 +141,63 @@ sees them, with a fixed latency of 64 sets plus 24 clocks.
   counters, sticky flags and an interrupt
 - Every setting taken per window at its first set
 
+## Cascade phase calibration
+
+### Block diagram
+
+```
+  rx_valid_i, rx_first_i, rx_last_i, rx_data_i (16 receivers x 16 bits),
+  rx_tx_i, rx_frame_i                              frame_start_i
+             |                                           |
+      +------v-------+  measured sets   +-------------+  |
+      | imf_cpc_ctrl |----------------->| imf_cpc_corr|  |
+      | (takes, tags,|                  | (NCO, Hann, |  |
+      |  runs, frame |                  |  2 lanes of |  |
+      |  record)     |                  |  complex MAC|  |
+      +--+-------+---+                  |  flush)     |  |
+         |       | solve start          +------+------+  |
+         |       |                       matrix| RAM     |
+         |       |                      256 x 128        |
+         |  +----v----------------+            |         |
+         |  |   imf_cpc_solve     |<-----------+         |
+         |  | (normalize, CORDIC, |  closing sums        |
+         |  |  means, residuals,  |                      |
+         |  |  motion, faults)    |  phase RAM 256 x 64  |
+         |  +----------+----------+                      |
+         |             | result                          |
+         |  +----------v----------+                      |
+         |  |   imf_cpc_track     |<---------------------+
+         |  | (acquire, guard,    |--> tx_offset_o, rx_phase_o,
+         |  |  filter, banks)     |    corr_update_o
+         |  +----------+----------+
+  +------v-------------v-+
+  |    imf_cpc_regs      |<-- APB4
+  | (settings, results,  |--> irq_o
+  |  flags, tables)      |
+  +----------------------+
+```
+
+### Features
+
+- 16 receive streams of 16-bit samples tagged with the window's transmitter
+  enables and a frame mark, one set every 8 clocks at most, with no
+  backpressure
+- Runs of one frame, single or continuous, with every setting and the
+  frame's transmitter codes taken at the run's start
+- An NCO with a quarter-wave cosine table and an optional Hann window, two
+  lanes of complex multiply-accumulate into 48-bit sums, and a 256-channel
+  matrix in RAM
+- Windows dropped whole on an overrun before their last measured set
+- Phase and magnitude of every channel through the chirp controller's
+  CORDIC, a reference table per channel, receiver and transmitter phases by
+  pivot means, residual and motion checks, and faults per transmitter,
+  receiver and transceiver
+- Acquisition, a step guard with a reload after repeated rejections, and a
+  filter per transmitter and receiver
+- Corrections that change only on the clock after a frame start: an 8-bit
+  code per transmitter for the chirp controller and an 18-bit phase per
+  receiver for the range processing
+
 ## Build and test
 
 You need the simulator, the synthesis tool, the router, the equivalence
@@ -144,9 +212,9 @@ make ci
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds of both tops, and the format check |
-| `make elab` | reads both tops and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit benches, the top-level tests of both blocks and the joint bench on fixed seeds in the simulator, and the checks of both register headers and the taper table |
+| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds of the three tops, and the format check |
+| `make elab` | reads the three tops and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | unit benches, the top-level tests of the three blocks and the two joint benches on fixed seeds in the simulator, and the checks of the three register headers and the generated tables |
 | `make coverage` | line and branch coverage of each block's RTL from its top-level tests in Verilator, against 90%, every cover point and every covergroup bin |
 | `make formal` | proofs of the properties in `formal/`, each also run as an assertion in every simulation |
 | `make mutants` | the mutant table in `dv/mutants/`, each fault run against its test |
@@ -182,22 +250,26 @@ as the 65,535 loops that `test` runs.
 | `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | not measured to the end; the stages took 143 CPU minutes (mutants from the 2-core run), so two cores need at least 72 minutes | `ci` |
 
 `synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
-controller, or the interference block with `TOP=imf_ifm_top`. Each block is
+controller, the interference block with `TOP=imf_ifm_top`, or the cascade
+engine with `TOP=imf_cpc_top`. Each block is
 laid out whole rather than unit by unit, because the router completes the
 chirp controller (about 67,000 cells after synthesis, 7 RAM macros) and the
 interference block (about 33,000 cells, one RAM macro) in under 10 minutes
 each. `make pnr PNR_TOP=<unit>` lays out a single unit from the same
 `syn/config.mk` and `syn/imf.sdc`.
 
-The C register headers `sw/imf_regs.h` and `sw/imf_ifm_regs.h` are generated
-from `rtl/imf_pkg.sv` and `rtl/imf_ifm_pkg.sv` by `make regs-h`, and
-`make test` checks that they are current.
+The C register headers `sw/imf_regs.h`, `sw/imf_ifm_regs.h` and
+`sw/imf_cpc_regs.h` are generated from `rtl/imf_pkg.sv`, `rtl/imf_ifm_pkg.sv`
+and `rtl/imf_cpc_pkg.sv` by `make regs-h`, and `make test` checks that they
+are current. The cosine and Hann tables of `imf_cpc_corr` are generated by
+`scripts/gen_cpc_tables.py`, which `make test` runs as a check too.
 
 ## Measured results
 
 Each figure names the make target that measured it on this design. Targets
-of synthesis, layout and sign-off build the chirp controller by default and
-the interference block with `TOP=imf_ifm_top`.
+of synthesis, layout and sign-off build the chirp controller by default, the
+interference block with `TOP=imf_ifm_top` and the cascade engine with
+`TOP=imf_cpc_top`.
 
 ### Chirp synthesizer controller
 
@@ -250,6 +322,25 @@ The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +536.8 ps, hold +55.4 ps; fast corner: setup +1,048.0 ps, hold +16.3 ps | `pnr TOP=imf_ifm_top` |
 | Routed netlist equal to RTL | proved | proved from reset | `pnr TOP=imf_ifm_top` |
 | Routed netlist runs a test, leaves reset known | pass | `i3_sustained_8` passes, and `reset` from X leaves every output known | `gatesim-routed TOP=imf_ifm_top` |
+
+### Cascade phase calibration
+
+The scene is the testbench's cascade of four transceivers: random phases per
+transmitter, receiver and transceiver LO, a reflector at 5 m with a 2,000 LSB
+rms beat at 20 dB SNR per sample, a second reflector 10 dB weaker at 12 m,
+Hann windows of 1,024 measured sets and one chirp per transmitter, at the
+recommended settings (the reset values).
+
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| Throughput | 16 streams at one set every 8 clocks, sustained, none lost | a whole run of 17 windows of 1,024 sets at one set every 8 clocks, 17,408 sets taken, none refused | `test` (`cpc/fastest_rate`) |
+| Estimation | every transmitter and receiver estimate within 0.5 degrees of the truth in each of 100 runs with new phases | worst 0.335 degrees over 100 runs on an up-chirp, 0.293 degrees on a down-chirp | `test` (`cpc/scene_estimation`, `cpc/scene_estimation_down`) |
+| Acquisition | rms error over the 256 virtual channels below 1.0 degree once two accepted runs have been applied | 0.270 degrees (up-chirp) and 0.408 degrees (down-chirp); in closed loop with the chirp controller 0.272 and 0.271 degrees after 3 frames | `test` (`cpc/scene_acquisition`, `cpc/scene_acquisition_down`, `cpc_joint/c1_joint_up`, `cpc_joint/c3_joint_down`) |
+| Tracking | after a 20 degree step of one transceiver's LO, below 1.0 degree rms within 8 runs | 4 runs (12.27, 6.19, 2.95, 1.45, then 0.785 degrees rms) | `test` (`cpc/scene_tracking`) |
+| Faults | a dead transceiver, a clipping stream and a reflector moving radially at 5 cm/s flagged in the run where they occur, no correction changed on a faulted channel or in a failed or rejected run | each flagged in its run (transceiver 2 faulted, receiver 5 clipped and faulted, motion 6.9 degrees failing the run), corrections checked on every clock against the model | `test` (`cpc/scene_faults`, `cpc/c2_motion`, `cpc/c6_dead_recovered`, `cpc/c7_dead_reference`) |
+| Solve latency | at most 4,096 clocks | 1,659 clocks from the closing window's last measured set to the result edge, every transmitter enabled | `test` |
+| Outputs and registers against the model | every matrix word (through the channel results), channel phase, estimate, fault, filter, output code and register | equal in every run of `dv/cpc`, `dv/cpc_joint` and the unit benches | `test` |
+| Mutants | 30, at most 2 waived in all | 28 killed, 1 proved equivalent, 1 waived with its reason (see `dv/mutants/README.rst`) | `mutants` |
 
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
