@@ -54,9 +54,14 @@ Targets and checks
        unknown-state check on it. Simulation with cell delays was not run.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering, but the
-       worst path of the chirp controller (``pstrb_i`` to the read data
-       register of ``imf_regs``) keeps only 31.6 ps, and the figure moves by
-       50 to 100 ps between runs of nearly the same design. Synthesized
+       worst path of the chirp controller keeps only 11.5 ps on the release
+       1.2 RTL (the predistortion position add of ``imf_pd``, a unit that
+       release did not change; 31.6 ps on release 1.1, on the read data of
+       ``imf_regs``), and the figure moves by 50 to 100 ps between runs of
+       nearly the same design. The layout's slow-corner setup slack fell
+       from +317.8 ps to +220.9 ps with the release 1.2 additions, on the
+       read data register of ``imf_regs``, whose chirp-word read back is
+       wider. Synthesized
        alone with the unit's port budget of 600 ps, ``imf_cal`` shows
        -158.2 ps (``make synth-units``) on the path from its ``cal_cfg_i``
        port through the pass-end check to the start of the mean divider,
@@ -102,7 +107,11 @@ Targets and checks
        mask from the last flag beat to the one before, which carries the same
        fields, so no test can tell the two apart. It was not proved
        equivalent with eqy, because the equivalence holds only for the beats
-       that the detection lanes send.
+       that the detection lanes send. In the cascade engine M87 is proved
+       equivalent and M99 is waived: it changes the value of a counter that
+       is only tested for zero in one state, and the proof by induction did
+       not find the invariant that ties the two counters (see
+       ``dv/mutants/README.rst``).
    * - CI time
      - ``make ci`` runs its stages side by side on all usable cores.
        ``.ci/run`` on a clean clone with an empty environment took 30.2
