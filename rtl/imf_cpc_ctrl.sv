@@ -159,7 +159,9 @@ module imf_cpc_ctrl
 
   assign start_ref_hot = CpcTx'(1) << cfg_i.ref_tx;
   assign run_ref_hot = CpcTx'(1) << run_q.cfg.ref_tx;
-  assign tag_one = $onehot(rx_tx_i);
+  // Test for a single tag bit without $onehot, which the proof front end
+  // does not read
+  assign tag_one = (rx_tx_i != '0) && ((rx_tx_i & (rx_tx_i - 1'b1)) == '0);
   assign start_measured = tag_one && |(rx_tx_i & start_open);
   assign run_measured = tag_one && |(rx_tx_i & run_open);
   assign start_closing = !start_measured && (start_open == '0) && (rx_tx_i == start_ref_hot);
