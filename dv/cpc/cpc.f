@@ -1,5 +1,6 @@
 // random_init_module: imf_cpc_top
 -f ${IMF_ROOT}/rtl/imf_cpc.f
+-f ${IMF_ROOT}/formal/cpc_props.f
 +incdir+${IMF_ROOT}/dv/cpc
 ${IMF_ROOT}/dv/model/imf_mon_model_pkg.sv
 ${IMF_ROOT}/dv/cpc/imf_cpc_model_pkg.sv
