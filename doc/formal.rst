@@ -779,3 +779,234 @@ No broken copy was run for ``OrderOverrun_A``, ``OrderTagAhead_A``,
 ``LanesOneSetAtOnce_A``, ``IfmReadyInAccess_A``, ``IfmErrorKeepsFlags_A``,
 ``IfmErrorKeepsRefClear_A``, ``IfmErrorNoCountClear_A`` and
 ``IfmQuietInReset_A``, so these were not seen to fail.
+
+Cascade calibration engine
+--------------------------
+
+Four proofs cover the controller, the correlator's matrix port, the tracking
+outputs and the register file of ``imf_cpc_top``, after the *Cascade
+calibration engine* part of the interface specification and :doc:`cpc`.
+``formal/cpc_props.f`` compiles their property modules and
+``formal/imf_cpc_props_bind.sv`` into the bench of ``dv/cpc``, so every test
+of that bench runs them at the full size, with the assumptions checked as
+assertions against the rest of the engine. Labels that end in ``_S`` restate
+a few properties as SVA sequences for the simulator only.
+
+None of the units has a parameter for the number of transmitters, the window
+length or the chirps, so every proof runs at the full size. Each harness
+drives the unit's inputs freely, apart from the assumptions listed below, and
+starts it in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 22 22 12
+
+   * - Proof
+     - Unit
+     - Size
+     - Method
+     - Run time
+   * - ``imf_cpc_count``
+     - ``imf_cpc_ctrl``
+     - full (16 transmitters, up to 16 chirps)
+     - k-induction of depth 4, unbounded
+     - 4 s
+   * - ``imf_cpc_flush``
+     - ``imf_cpc_corr``
+     - full (256 matrix words)
+     - k-induction of depth 4, unbounded
+     - 1 s
+   * - ``imf_cpc_track``
+     - ``imf_cpc_track``
+     - full
+     - k-induction of depth 2, unbounded
+     - 3 s
+   * - ``imf_cpc_apb``
+     - ``imf_cpc_regs``
+     - full
+     - k-induction of depth 6, unbounded
+     - 30 s
+
+The run times are from ``sby`` running each proof alone on a machine of 8
+cores shared with other work. In a full ``make formal`` on the same machine,
+beside the engine's simulations, they took 42 s, 10 s, 34 s and 309 s.
+
+The proof front end does not read ``$onehot``, so the single tag bit test in
+``imf_cpc_ctrl`` is written as a nonzero tag with no second bit set. The two
+forms agree on all 65,536 tag values.
+
+Window counts and the closing window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``imf_cpc_count_props`` tallies, per transmitter, the last measured sets of
+counted windows on ``meas_o`` and the closing last sets, and starts the
+tallies again when a run starts. A run that reaches the solve is one whose
+closing window is counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CountBound_A``
+     - no transmitter is counted more than ``chirps`` times in a run, and a
+       masked transmitter never
+   * - ``CountExactAtClose_A``, ``CountExactAtSolve_A``
+     - at the closing window's last set and at ``solve_start_o`` every
+       enabled transmitter has been counted exactly ``chirps`` times
+   * - ``CountOneClosing_A``, ``CountClosingAtSolve_A``
+     - a run counts at most one closing window, and exactly one by its solve
+       start
+   * - ``CountOneSolve_A``
+     - ``solve_start_o`` pulses once per run
+   * - ``CountTallyLemma_A`` to ``CountWaitLemma_A``
+     - lemmas that tie the window counts, the window role and the solve wait
+       to the tallies, so that the induction closes
+
+Assumed: ``chirps`` is 1 to 16 and ``len`` is 64 to 4,096, which
+``CpcChirpsInRange_A`` and ``CpcLenInRange_A`` prove of the register file,
+and ``run_done_i`` comes only in the solve state after ``solve_start_o``,
+which the tracking unit's done after the solve result gives. The window
+placement, the skip, drops and the events are not checked.
+
+Flush and solve on the matrix RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``imf_cpc_flush_props`` counts the clocks since the last set on ``meas_i``
+and since the last measured set, and notes whether that set closed the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``FlushNoSolveRead_A``
+     - the solve never requests the matrix in a clock in which the flush
+       reads, adds or writes a word, so the two never meet on one word
+   * - ``FlushSolveServed_A``
+     - every solve request reaches the RAM as a read of its address
+   * - ``FlushAfterMeasured_A``
+     - the flush runs only after the last set of a measured window, never
+       after a closing one, and ends within 47 clocks of it
+   * - ``FlushBeatLemma_A`` to ``FlushClosingLemma_A``
+     - lemmas that place the last set in the lane beats, the multiply and add
+       stages, the bank and the flush steps
+
+Assumed, as the controller and the solve give: sets on ``meas_i`` are at
+least 8 clocks apart, last sets at least 64 clocks apart, and the solve
+requests the matrix only after a closing last set and more than
+``CpcFlushLat`` (16) clocks after it. The controller's own last sets are at
+least 512 clocks apart, since ``len`` is 64 or more, but that spacing is
+proved by no proof here, and neither is the solve's wait for its start. Both
+are checked in every simulation of the bench. The sums, the reference and
+the read data are not checked.
+
+Correction timing
+~~~~~~~~~~~~~~~~~
+
+``imf_cpc_track_props`` keeps the corrections and ``frame_start_i`` of the
+previous clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``TrackCodesAtFrame_A``, ``TrackPhasesAtFrame_A``
+     - ``tx_offset_o`` and ``rx_phase_o`` change only on the clock after an
+       edge with ``frame_start_i`` high
+   * - ``TrackUpdateAtFrame_A``
+     - ``corr_update_o`` is high only on such a clock
+
+No input is constrained. Which values the corrections take is not checked.
+
+APB slave of the engine
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``imf_cpc_apb_props`` checks ``imf_cpc_regs`` in the way of the other APB
+proofs. A register access has one wait state and a table access (from
+``0x400``) three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``CpcFirstClockWaits_A``, ``CpcReadyAtLastWait_A``,
+       ``CpcWaitBound_A``
+     - ``pready_o`` is low in the first access clock and high exactly after
+       one wait state for a register and three for a table
+   * - ``CpcReadyInAccess_A``
+     - ``pready_o`` only in an access clock
+   * - ``CpcErrorWithReady_A``
+     - ``pslverr_o`` only with ``pready_o``
+   * - ``CpcDataOnRead_A``
+     - ``prdata_o`` is zero outside a read that completes without error
+   * - ``CpcErrorKeepsRegisters_A``, ``CpcErrorKeepsFlags_A``,
+       ``CpcErrorNoCommand_A``
+     - after a failed access no register changes, no flag is cleared and no
+       command pulse is sent
+   * - ``CpcTableRequestInAccess_A``
+     - a phase RAM request goes out only in the second clock of a table
+       access
+   * - ``CpcChirpsInRange_A``, ``CpcLenInRange_A``
+     - ``chirps`` stays 1 to 16 and ``len`` 64 to 4,096
+   * - ``CpcQuietInReset_A``
+     - no ready or error while reset is held
+
+Assumed: the requester raises ``penable_i`` only with ``psel_i``, holds the
+transfer from the setup clock to ``pready_o`` and drops ``penable_i`` after
+it. Status, events, results and the phase RAM data are free.
+
+Broken copies of the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs, each applied to a copy of the RTL. The proofs
+of the register file, the correlator and the tracking unit ran bounded at
+the full size, to the depth given. A window count of the controller takes
+more than 512 clocks, far past any bound, so its copy ran in the simulator
+with the properties bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Change
+     - Run
+     - Fails
+   * - corrections applied at any clock with a pending bank
+     - 10 clocks
+     - ``TrackUpdateAtFrame_A``
+   * - a failed write still applied
+     - 12 clocks
+     - ``CpcErrorKeepsRegisters_A``, ``CpcChirpsInRange_A``
+   * - read data also returned on a write
+     - 12 clocks
+     - ``CpcDataOnRead_A``
+   * - table request one clock late
+     - 12 clocks
+     - ``CpcTableRequestInAccess_A``
+   * - ``chirps`` of 17 accepted
+     - 12 clocks
+     - ``CpcChirpsInRange_A``
+   * - the closing window also flushed
+     - 40 clocks
+     - ``FlushAfterMeasured_A``
+   * - flush two steps longer
+     - 60 clocks
+     - ``FlushStepLemma_A``
+   * - a transmitter counted once more than ``chirps``
+     - test ``smoke``
+     - ``CountBound_A``, ``CountRangeLemma_A``, ``CountMeasuredLemma_A``
+
+Three copies were not seen to fail. The corrections written at the bank write
+need a longer run than 20 clocks to reach a bank write. A closing window
+judged without every transmitter counted did not occur in the tests
+``chirps`` and ``random``, whose closing window comes after the last counted
+one. Giving the solve the matrix port during a flush breaks no property,
+since the assumptions keep the solve off the port then. No broken copy was
+run for the other properties, so they were not seen to fail.
