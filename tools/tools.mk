@@ -189,7 +189,7 @@ endef
 # Blocks with a bench folder dv/NAME of their own, whose bench top is
 # imf_NAME_tb, whose RTL is rtl/imf_NAME_*.sv and whose lists are dv/NAME/*.list.
 # A new block adds its folder here.
-COV_BENCHES := ifm
+COV_BENCHES := ifm cpc
 
 # Run every block, side by side under make -j, and fail after all when any
 # failed
