@@ -1788,6 +1788,125 @@ Tests
      - random settings and beats on several seeds, and starts from random
        state
 
+Coverage of the cascade calibration engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` builds this bench in Verilator as a third build, runs every
+list of ``dv/cpc/`` on it and merges its data apart from the other blocks'.
+``make coverage-cpc`` runs this block alone. The lines and branches of
+``rtl/imf_cpc_*.sv`` are checked against 90 %, and every covergroup bin of
+``dv/cpc/imf_cpc_tb_cov.svh`` must be hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result (``cpc.list`` and ``cov.list``)
+   * - Lines of ``rtl/imf_cpc_*.sv``
+     - 90 %
+     - 99.7 % (627 of 629)
+   * - Branches of ``rtl/imf_cpc_*.sv``
+     - 90 %
+     - 100.0 % (416 of 416)
+   * - Covergroup bins of ``dv/cpc/imf_cpc_tb_cov.svh``
+     - every one
+     - 70 of 70, none excluded
+
+The rows of ``dv/coverage/exclusions.txt`` under "Cascade calibration engine"
+apply to this block, and none of them is a bin. The arms of ``rw_addr``,
+``rw_mask`` and ``rw_reset`` in ``imf_cpc_regs`` are called only with the
+index of an unrolled loop, so the build folds each call to a constant and the
+bodies never run. ``field`` in ``imf_cpc_regs``, and ``recip_table`` and
+``tree_rows`` in ``imf_cpc_mean``, only compute localparams and a generate
+condition at elaboration. Two lines of ``tree_rows`` have the same text as
+lines of a function that runs, so no row can tell them apart and they stay
+counted as missed. The default arm of the run state in ``imf_cpc_ctrl``
+covers the fourth encoding of a two-bit register that holds three states,
+which no transition enters. Without any exclusion the figures are 92.8 %
+of lines (628 of 677) and 99.5 % of branches (416 of 418).
+
+The figures above come from the merged data of the 40 runs of ``cpc.list``
+and ``cov.list`` in the coverage build. The runs of ``scene.list`` take about
+nine minutes each in that build and can only add hits.
+
+The covergroups sample the pins that the bench drives and sees at each edge,
+the APB transfers that complete and the model, after the monitor has stepped
+the model. No group reads a signal inside the design. They use plain
+coverpoints and one plain cross each where a cross is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_run``
+     - every run, at its result edge or where it ends incomplete
+     - accepted, rejected, reloaded, incomplete, reference fault, residual
+       fault and motion fault
+   * - ``cg_fault``
+     - every solved run, for each transceiver with a fault bit
+     - transmitter, receiver and transceiver faults crossed with the four
+       transceivers
+   * - ``cg_window``
+     - every window the model counts, ignores or drops
+     - counted measured window, ignored by its tags, closed short by its last
+       set, closed by framing, dropped by an overrun, and the closing window
+   * - ``cg_track``
+     - every run that updates the tracking
+     - ``tx_sign`` crossed with ``tx_applied``
+   * - ``cg_error``
+     - every PSLVERR, by its cause
+     - unmapped read and write, read-only register, channel result written,
+       ``chirps`` 0 and above 16, ``len`` below 64 and above 4,096, and REF
+       read, REF written and a result read while the engine is busy
+   * - ``cg_meet``
+     - every edge at which requests of the table "Concurrent requests" of
+       the interface specification meet
+     - one bin for each row, and two where a row names two cases: a frame
+       strobe at a result, at a clear and at a run start, a clear at the
+       result edge and during a solve, a set 0 of a frame while collecting
+       with and without a new run, the last measured set as ``cont`` ends the
+       run, a one-set window alone and after a framing close, an overrun
+       before and after the last measured set, a start while collecting and
+       while solving, a setting written during a run, a table access within
+       two edges of a run start and of a result edge, a counter clear at a
+       counted event, and a flag clear at an event of that flag
+
+``dv/cpc/cov.list`` adds directed tests for the bins and lines that the other
+lists leave. Like every test of the bench, each is checked against the model
+on every edge. Each also fails when its stimulus did not reach the case it
+aims at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cov.list``
+     - What it does
+   * - ``cov_faults``
+     - a run with each transceiver dead in turn and both references on the
+       next one, a residual fault, a motion fault, and an accepted run with
+       ``tx_sign`` set and no applied codes
+   * - ``cov_start_edges``
+     - a run that starts on the frame strobe's clock, ``CLIP`` written while
+       it collects, and a window of one set with no window open
+   * - ``cov_cont_end``
+     - clears ``cont`` so that the run ends at the edge of a window's last
+       measured set, which then must not count
+   * - ``cov_table_edges``
+     - REF reads back to back through a run start and its result edge
+   * - ``cov_clear_result``
+     - a clear aimed at the result edge, from the latency of a first run
+   * - ``cov_clear_events``
+     - counter clears and flag clears back to back while every second set
+       overruns
+   * - ``cov_long_window``
+     - a measured window of 16,400 sets, past the 14-bit count of taken
+       sets, followed by the closing window
+
 How CI runs
 -----------
 
