@@ -191,6 +191,11 @@ endef
 # A new block adds its folder here.
 COV_BENCHES := ifm cpc
 
+# Lists that run in the simulator only. The engine's scene tests reach no
+# line, branch or bin that its other lists miss, and take minutes each in the
+# coverage build, so only test runs them, where their figures are measured.
+COV_SIM_ONLY := $(IMF_ROOT)/dv/cpc/scene.list
+
 # Run every block, side by side under make -j, and fail after all when any
 # failed
 COV_BLOCKS := chirp $(COV_BENCHES)
@@ -211,7 +216,7 @@ define cov_bench_rule
 coverage-$(1):
 	@test -n "$$(wildcard $(IMF_ROOT)/dv/$(1)/*.list)" || { echo "coverage: no test list in dv/$(1)/"; exit 1; }
 	@mkdir -p $(COV_DIR)/$(1)
-	$$(call cov_block,$(COV_DIR)/$(1),imf_$(1)_tb,-f $$(ROOT_REF)/dv/$(1)/$(1).f,$$(ROOT_REF)/dv/$(1)/$(1).f,$$(sort $$(wildcard $(IMF_ROOT)/dv/$(1)/*.list)),--files 'rtl/imf_$(1)_.*\.sv' --plan dv/$(1)/)
+	$$(call cov_block,$(COV_DIR)/$(1),imf_$(1)_tb,-f $$(ROOT_REF)/dv/$(1)/$(1).f,$$(ROOT_REF)/dv/$(1)/$(1).f,$$(filter-out $(COV_SIM_ONLY),$$(sort $$(wildcard $(IMF_ROOT)/dv/$(1)/*.list))),--files 'rtl/imf_$(1)_.*\.sv' --plan dv/$(1)/)
 endef
 
 $(foreach bench,$(COV_BENCHES),$(eval $(call cov_bench_rule,$(bench))))
