@@ -1827,8 +1827,11 @@ which no transition enters. Without any exclusion the figures are 92.8 %
 of lines (628 of 677) and 99.5 % of branches (416 of 418).
 
 The figures above come from the merged data of the 40 runs of ``cpc.list``
-and ``cov.list`` in the coverage build. The runs of ``scene.list`` take about
-nine minutes each in that build and can only add hits.
+and ``cov.list`` in the coverage build, which is what ``make coverage`` runs
+for the engine. They leave no branch or bin and no reachable line unhit, so
+the runs of ``scene.list``, which take about nine minutes each in that build,
+could add nothing. The scene tests run in the simulator only, for ``make
+test``, where their target figures are measured.
 
 The covergroups sample the pins that the bench drives and sees at each edge,
 the APB transfers that complete and the model, after the monitor has stepped
