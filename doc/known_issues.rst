@@ -134,6 +134,42 @@ Targets and checks
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and
        assertion tails included, and were not split further.
+   * - Cascade engine proofs
+     - ``imf_cpc_count`` assumes that ``run_done_i`` comes only in the solve
+       state after the solve start, and ``imf_cpc_flush`` assumes sets at
+       least 8 clocks apart, last measured sets at least 64 clocks apart and
+       solve reads only more than 16 clocks after a closing window's last
+       set. No proof discharges these assumptions. Each of them runs as an
+       assertion in every simulation of the engine's bench.
+   * - Cascade engine bench
+     - ``dv/cpc`` and ``dv/cpc_joint`` read one net inside the top,
+       ``run_done``, to learn a run's result edge, which the model needs to
+       apply the tracking step and the pending corrections on the exact
+       edge. The specification gives that edge only as a bound. The netlist
+       runs keep the net by name. The bench does not check the matrix words
+       directly, only through the 256 channel results read after each run.
+       The acquisition figure is reached after the first accepted run
+       already, because an unacquired estimate is loaded whole, so the
+       target's two runs are not a demanding test. The coverage test
+       ``cov_clear_result`` aims a clear at the solve latency that a first
+       run measures, and only reports a miss of that edge.
+   * - Cascade engine RTL
+     - ``imf_cpc_solve.sv`` holds about 730 lines of logic, over the 600
+       that the house style splits at. ``imf_cpc_corr.sv`` carries its
+       generated cosine and Hann tables inline, one entry a line, about 770
+       lines, and synthesis warns that their reads could pass the tables'
+       ends, which the address folding rules out but no proof shows. The
+       timing rework of ``imf_cpc_corr`` (digit products and read-ahead of
+       the stored sums) was not proved equivalent to the first version; its
+       unit bench and the engine's tests check it. The solve needs 1,659
+       clocks against about 1,300 in the plan, within the 4,096 the
+       specification allows, because pass 3 does not overlap a row's
+       residual sweep with the next row's reads.
+   * - Benches
+     - The joint benches and the engine's bench repeat the APB access tasks
+       and clock generation of the older benches instead of sharing an
+       include. The bench files are not formatted with Verible, because
+       ``make lint`` checks ``rtl/`` only.
    * - Interference block bench
      - The specification leaves some values free, and ``dv/ifm`` does not
        check them: ``REF_LEVEL`` for 32 clocks after a take, the clip flag
