@@ -217,6 +217,8 @@ def main():
                         help="LABEL=PLUSARGS added to that test in this run")
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test (label or label:seed)")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave this test (label:seed) out of this run")
     parser.add_argument("--root", default=os.environ.get("IMF_ROOT", ""),
                         help="IMF_ROOT given to every command")
     parser.add_argument("--jobs", type=int, default=1,
@@ -282,6 +284,14 @@ def main():
             {t.key for t in tests}
         for label in sorted(missing):
             record(label, "-", False, "not in any test list", 0)
+
+    # Leave out the runs that another run serves
+    if args.skip:
+        keys = {t.key for t in tests}
+        for key in args.skip:
+            if key not in keys:
+                record(key, "-", False, "--skip names no test", 0)
+        tests = [t for t in tests if t.key not in args.skip]
 
     # Add the plusargs of this run
     for item in args.add_plusargs:
