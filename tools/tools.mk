@@ -158,6 +158,12 @@ COV_RANDOM_INIT := +verilator+rand+reset+2
 # 1,000 loops hits every line and branch of rtl/ and every bin that its
 # 65,535 loops hit, compared point by point, and test runs the full frame.
 COV_SHORTER := loops_max=+LOOPS=1000
+# Coverage runs left out, as label:seed. Without any random_regress seed the
+# other tests hit every line, branch and cover point of rtl/, and seed 1 adds
+# the two covergroup bins that only the random regression reaches; the other
+# seeds add points of the bench alone, compared point by point. test runs
+# every seed.
+COV_SKIP := $(foreach seed,2 3 4 5 6 7 8 9 10 11 12 24,random_regress:$(seed))
 
 # Build of bench $(2) into folder $(1) from the file lists $(3)
 cov_build = $(VERILATOR) --cc --exe --main --timing --assert --coverage-line \
@@ -207,7 +213,7 @@ coverage:
 	  || { echo "coverage: a block FAILED"; exit 1; }
 
 coverage-chirp:
-	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS) $(addprefix --add-plusargs ,$(COV_SHORTER)),)
+	$(call cov_block,$(COV_DIR),$(TB_TOP),-f $(RTL_LIST_REF) -f $(PROPS_LIST_REF) -f $(TB_LIST_REF),$(TB_LIST_REF),$(TEST_LISTS) $(addprefix --add-plusargs ,$(COV_SHORTER)) $(addprefix --skip ,$(COV_SKIP)),)
 
 # A block with its own bench, such as the interference block, from its own
 # bench and test lists. The runner takes its lists as top-level ones, so
