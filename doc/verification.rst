@@ -1963,3 +1963,14 @@ alike, so the coverage figures do not change. Only three branches of the
 bench itself differ, which the coverage check does not count: the default of
 ``+LOOPS``, the progress line every million PFD cycles and the cap of the
 queue of chirp starts at 4,096.
+
+The coverage build also leaves out every seed of ``random_regress`` but the
+first (``COV_SKIP``), because those runs took 6 to 10 minutes each there and
+most of the chirp controller's coverage stage. The points of a whole run's
+data were compared one by one. Without any ``random_regress`` seed the other
+tests hit every line, branch and cover point of ``rtl/`` and all but two
+covergroup bins (profiles 4 and 7 of ``cg_chirp``), and every seed hits
+those two. The other seeds add only lines and branches of the bench's own
+generator and model, which the check does not count. ``test`` runs every
+seed in the simulator. The engine's ``scene.list`` likewise runs only in
+``test``, as its coverage section says.

@@ -236,13 +236,16 @@ counts of all stages as `ci: N passed, N failed`. Set `CI_JOBS` to change the
 number of slots. Builds go to `build/`. Set `BUILD` to use another folder and
 `JOBS` to limit parallel simulations of a single target.
 
-The top-level tests of both blocks run twice in CI, once in the simulator
+The top-level tests of each block run twice in CI, once in the simulator
 for `test` and once in the Verilator coverage build for `coverage`. Both runs
 judge the test, but only the simulator runs four-state, where an unknown
 value on an output fails the bench's checks, and only Verilator counts
 coverage, so neither run can stand in for the other. The coverage run of
 `loops_max` is shortened to 1,000 loops, which reach the same coverage points
-as the 65,535 loops that `test` runs.
+as the 65,535 loops that `test` runs, and the coverage build runs only the
+first seed of `random_regress` and none of the engine's scene tests, whose
+other runs add no point that the coverage check counts
+(`doc/verification.rst`, "How CI runs").
 
 | CI figure | Target | Result | Make target |
 |---|---|---|---|
