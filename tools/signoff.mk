@@ -32,8 +32,12 @@ GATESIM_TB_LIST := $(IMF_ROOT)/dv/gate/imf_ifm_gate_tb.f
 GATESIM_TB_TOP := imf_ifm_tb
 GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_ifm_gate_xcheck.sv
 else ifeq ($(TOP),imf_cpc_top)
-# The engine has no netlist bench yet, so its gatesim runs fail at once
-GATESIM_GATE_LIST :=
+GATESIM_TEST ?= smoke
+GATESIM_XTEST ?= reset_midrun
+GATESIM_GATE_LIST := $(IMF_ROOT)/dv/gate/imf_cpc_gate.f
+GATESIM_TB_LIST := $(IMF_ROOT)/dv/gate/imf_cpc_gate_tb.f
+GATESIM_TB_TOP := imf_cpc_tb
+GATESIM_XCHECK := $(IMF_ROOT)/dv/gate/imf_cpc_gate_xcheck.sv
 else
 GATESIM_TEST ?= recipe
 GATESIM_XTEST ?= reset_midframe
@@ -56,7 +60,7 @@ signoff-netlist: synth-env check-rtl
 	@rm -rf $(EQCHECK_DIR)
 	@mkdir -p $(EQCHECK_DIR)/in
 	@echo "signoff: synthesizing $(TOP), log in $(EQCHECK_DIR)/synth.log"
-	@$(SYNTH_ENV) SYNTH_TOP=$(TOP) SYNTH_OUT=$(EQCHECK_DIR)/in \
+	@$(SYNTH_ENV) SYNTH_TOP=$(TOP) SYNTH_OUT=$(EQCHECK_DIR)/in SYNTH_KEEP_NETS="$(SYNTH_KEEP_NETS)" \
 	  $(GATESYN) $(SYNTH_SCRIPT) > $(EQCHECK_DIR)/synth.log 2>&1 || \
 	  { tail -20 $(EQCHECK_DIR)/synth.log; echo "signoff: synthesis FAILED"; exit 1; }
 	@test -s $(EQCHECK_NETLIST) && test -s $(EQCHECK_DIR)/in/stages/hints.lec || \

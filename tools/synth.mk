@@ -6,6 +6,9 @@ SYNTH_SUMMARY := $(IMF_ROOT)/tools/synth_summary.sh
 SYNTH_UNITS := imf_regs imf_seq imf_ramp imf_pd imf_mash imf_evt imf_mon imf_cal \
   imf_ifm_regs imf_ifm_ctrl imf_ifm_detect imf_ifm_mask imf_ifm_stat imf_ifm_repair \
   imf_cpc_regs imf_cpc_ctrl imf_cpc_corr imf_cpc_solve imf_cpc_track
+# Nets of the whole design that keep their names, since its netlist bench
+# reads them: the engine's result edge
+SYNTH_KEEP_NETS := $(if $(filter imf_cpc_top,$(TOP)),run_done)
 SYNTH_ENV = IMF_ROOT=$(IMF_ROOT) SYNTH_THREADS=$(BUILD_THREADS) SYNTH_LIST=$(RTL_LIST)
 
 .PHONY: synth synth-units synth-unit synth-env
@@ -19,7 +22,7 @@ synth-env:
 synth: synth-env check-rtl
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(TOP) at the ASAP7 slow corner, log in $(SYNTH_DIR)/synth.log"
-	@$(SYNTH_ENV) SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) \
+	@$(SYNTH_ENV) SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_KEEP_NETS="$(SYNTH_KEEP_NETS)" \
 	  $(GATESYN) $(SYNTH_SCRIPT) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/synth.log; echo "synth: FAILED"; exit 1; }
 	@$(SYNTH_SUMMARY) $(SYNTH_DIR) $(TOP)

@@ -25,6 +25,7 @@ set threads [setting SYNTH_THREADS 2]
 set effort [setting SYNTH_EFFORT medium]
 set path_count [setting SYNTH_PATHS 20]
 set skip_missing [setting SYNTH_SKIP_MISSING 0]
+set keep_nets [setting SYNTH_KEEP_NETS ""]
 
 file mkdir $out
 puts "synth: top $top, output in $out"
@@ -98,6 +99,13 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 set_thread_count $threads
 read_rtl {*}$read_args {*}$sources
+
+# Keep the nets that a netlist bench reads by name
+# dont_touch also gives such a net a gate of its own and no buffers.
+foreach net $keep_nets {
+  puts "synth: keeping net $net under its name"
+  set_dont_touch [get_nets $net]
+}
 
 read_sdc $sdc
 
