@@ -251,6 +251,20 @@ The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
 | Routed netlist equal to RTL | proved | proved from reset | `pnr TOP=imf_ifm_top` |
 | Routed netlist runs a test, leaves reset known | pass | `i3_sustained_8` passes, and `reset` from X leaves every output known | `gatesim-routed TOP=imf_ifm_top` |
 
+### Cascade phase calibration
+
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +77.6 ps (`u_corr.rd_word_q[0]` to `u_corr.add_low_i_q[23]`, an add of the correlation in `imf_cpc_corr`) | `synth TOP=imf_cpc_top` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +170.9 ps, `imf_cpc_track` +174.5 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
+| Cells after synthesis | | 71,788 cells, 16,951 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
+| Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2); the search found no relation between the registers and left 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
+| Netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim TOP=imf_cpc_top` |
+| Layout, whole block | every net routed, no DRC violation | 83,459 cells with buffers, 13,961 um2, utilization 42.6%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +272.5 ps, hold +56.6 ps; fast corner: setup +917.3 ps, hold +12.3 ps | `pnr TOP=imf_cpc_top` |
+| Routed netlist equal to RTL | proved | not measured: the proof was stopped after 10 minutes, once the proof of the synthesized netlist had ended with no answer | `pnr TOP=imf_cpc_top` |
+| Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
+
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
 
