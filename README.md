@@ -256,9 +256,10 @@ other runs add no point that the coverage check counts
 controller, the interference block with `TOP=imf_ifm_top`, or the cascade
 engine with `TOP=imf_cpc_top`. Each block is
 laid out whole rather than unit by unit, because the router completes the
-chirp controller (about 67,000 cells after synthesis, 7 RAM macros) and the
-interference block (about 33,000 cells, one RAM macro) in under 10 minutes
-each. `make pnr PNR_TOP=<unit>` lays out a single unit from the same
+chirp controller (about 67,000 cells after synthesis, 7 RAM macros), the
+interference block (about 33,000 cells, one RAM macro) and the cascade
+engine (about 72,000 cells, two RAM macros) in under 10 minutes each on an
+idle machine. `make pnr PNR_TOP=<unit>` lays out a single unit from the same
 `syn/config.mk` and `syn/imf.sdc`.
 
 The C register headers `sw/imf_regs.h`, `sw/imf_ifm_regs.h` and
@@ -348,6 +349,15 @@ recommended settings (the reset values).
 | Cover points | every covergroup bin of the test plan | 70 of 70 covergroup bins: run outcomes, fault kinds per transceiver, window fates, `tx_sign` and `tx_applied`, bus errors, and every meeting of requests that the specification orders | `coverage` |
 | Mutants | 30, at most 2 waived in all | 28 killed, 1 proved equivalent, 1 waived with its reason (see `dv/mutants/README.rst`) | `mutants` |
 | Proofs | windows counted exactly `chirps` times and one closing window per run, flush and solve never on the matrix at once, corrections changing only after a frame start, APB handshake | 4 of 4 proved by k-induction at full size, the second under stated assumptions on its inputs (see `doc/formal.rst`) | `formal` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +77.6 ps (`u_corr.rd_word_q[0]` to `u_corr.add_low_i_q[23]`, an add of the correlation in `imf_cpc_corr`) | `synth TOP=imf_cpc_top` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +170.9 ps, `imf_cpc_track` +174.5 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
+| Cells after synthesis | | 71,788 cells, 16,951 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
+| Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2); the search found no relation between the registers and left 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
+| Netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim TOP=imf_cpc_top` |
+| Layout, whole block | every net routed, no DRC violation | 83,459 cells with buffers, 13,961 um2, utilization 42.6%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +272.5 ps, hold +56.6 ps; fast corner: setup +917.3 ps, hold +12.3 ps | `pnr TOP=imf_cpc_top` |
+| Routed netlist equal to RTL | proved | not measured: the proof was stopped after 10 minutes, once the proof of the synthesized netlist had ended with no answer | `pnr TOP=imf_cpc_top` |
+| Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
 
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
