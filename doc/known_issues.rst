@@ -113,23 +113,14 @@ Targets and checks
        not find the invariant that ties the two counters (see
        ``dv/mutants/README.rst``).
    * - CI time
-     - ``make ci`` runs its stages side by side on all usable cores.
-       ``.ci/run`` on a clean clone with an empty environment took 30.2
-       minutes on 8 cores of a machine shared with other work (load 4 to 17,
-       mean 12), against the half hour that ``make ci`` aims at. With the
-       stages one after another it took 41 minutes on an otherwise idle
-       machine. Most of the
-       time is the chirp controller's coverage stage, 90 of the run's 143 CPU
-       minutes: its build takes 10.7 minutes, and its 11 runs of
-       ``random_regress`` take 6 to 10 minutes each in Verilator, against 1
-       to 2 minutes each in the simulator. They cannot be shortened without
-       changing what the coverage check measures. In that run the mutants
-       stage was stopped by a termination signal from outside after 3
-       minutes. It ran whole in the run held to 2 cores, where 2 of its rows
-       failed on a fault of the runner that has since been fixed, and both
-       are killed when run again. The run held to 2 cores was not timed to
-       its end. Its stages need at least 72 minutes of 2 cores, against the
-       90 minutes aimed at there and the 120 minutes of CI's limit.
+     - ``.ci/run`` on a clean clone with an empty environment took 17
+       minutes 31 s on 6 of the 8 cores of this machine and 47 minutes 7 s
+       held to 2 cores, the two runs side by side for the first 19 minutes.
+       A run on all 8 idle cores was not timed. The coverage build leaves
+       out runs that add no counted point (12 seeds of ``random_regress``
+       and the engine's scene tests), which ``verification.rst`` justifies
+       point by point for today's stimulus. A change of that stimulus needs
+       the comparison again.
    * - File sizes
      - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
        630 lines that are neither blank nor comments, declarations and

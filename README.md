@@ -249,8 +249,8 @@ other runs add no point that the coverage check counts
 
 | CI figure | Target | Result | Make target |
 |---|---|---|---|
-| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | missed: 30.2 minutes on a machine shared with other work (load 4 to 17, mean 12), set by `coverage-chirp` (10.7 minutes of build, then 11 runs of `random_regress` of 6 to 10 minutes each); the mutants stage was stopped from outside after 3 minutes (see `doc/known_issues.rst`) | `ci` |
-| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | not measured to the end; the stages took 143 CPU minutes (mutants from the 2-core run), so two cores need at least 72 minutes | `ci` |
+| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | met: 17 minutes 31 s on 6 of the 8 cores (`taskset -c 2-7`) while a 2-core run held the other two, 582 passed, 0 failed; the longest stage was `test` (17.5 minutes), then `coverage-chirp` (15.5) | `ci` |
+| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | met: 47 minutes 7 s, 582 passed, 0 failed, sharing the machine with the 6-core run for its first 19 minutes | `ci` |
 
 `synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
 controller, the interference block with `TOP=imf_ifm_top`, or the cascade
@@ -287,8 +287,8 @@ The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
 | Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 11 seeds of 128 random frames each | `test` |
-| Line coverage of its RTL | 90% | 99.0% (1,278 of 1,291) | `coverage` |
-| Branch coverage of its RTL | 90% | 99.8% (641 of 642) | `coverage` |
+| Line coverage of its RTL | 90% | 99.0% (1,293 of 1,306) | `coverage` |
+| Branch coverage of its RTL | 90% | 99.8% (649 of 650) | `coverage` |
 | Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
@@ -349,15 +349,20 @@ recommended settings (the reset values).
 | Cover points | every covergroup bin of the test plan | 70 of 70 covergroup bins: run outcomes, fault kinds per transceiver, window fates, `tx_sign` and `tx_applied`, bus errors, and every meeting of requests that the specification orders | `coverage` |
 | Mutants | 30, at most 2 waived in all | 28 killed, 1 proved equivalent, 1 waived with its reason (see `dv/mutants/README.rst`) | `mutants` |
 | Proofs | windows counted exactly `chirps` times and one closing window per run, flush and solve never on the matrix at once, corrections changing only after a frame start, APB handshake | 4 of 4 proved by k-induction at full size, the second under stated assumptions on its inputs (see `doc/formal.rst`) | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +77.6 ps (`u_corr.rd_word_q[0]` to `u_corr.add_low_i_q[23]`, an add of the correlation in `imf_cpc_corr`) | `synth TOP=imf_cpc_top` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +100.9 ps (`u_corr.win_step_q[0]` to `u_corr.win_phase_q[30]`, the window phase add of `imf_cpc_corr`); +77.6 ps in the layout run's synthesis | `synth TOP=imf_cpc_top` |
 | Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +170.9 ps, `imf_cpc_track` +174.5 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
-| Cells after synthesis | | 71,788 cells, 16,951 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
+| Cells after synthesis | | 71,967 cells, 16,951 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
 | Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2); the search found no relation between the registers and left 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
 | Netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim TOP=imf_cpc_top` |
 | Layout, whole block | every net routed, no DRC violation | 83,459 cells with buffers, 13,961 um2, utilization 42.6%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +272.5 ps, hold +56.6 ps; fast corner: setup +917.3 ps, hold +12.3 ps | `pnr TOP=imf_cpc_top` |
 | Routed netlist equal to RTL | proved | not measured: the proof was stopped after 10 minutes, once the proof of the synthesized netlist had ended with no answer | `pnr TOP=imf_cpc_top` |
 | Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
+
+The engine's synthesis and `gatesim` rows were measured on the final RTL.
+The layout, equivalence and `gatesim-routed` rows were measured before one
+line of `imf_cpc_ctrl` was rewritten without `$onehot` for the proofs, a
+change of the same function, which the tests of the final tree cover.
 
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
