@@ -5,7 +5,7 @@ import re
 import sys
 
 from gen_regs_h import check_fields, definer, evaluate, field_mask, \
-    read_package, run, snake
+    read_package, reset_words, run, snake
 
 # A fill literal such as '1 takes the width of its declaration
 FILL = re.compile(r"localparam\s+logic\s*\[([^:\]]+)-\s*1\s*:\s*0\s*\]\s*"
@@ -224,22 +224,7 @@ def build(package_path):
 
     # Reset values
     lines += ["", "/* Reset values of registers that do not reset to zero */"]
-    resets = {}
-    for register, parts in RESET_FROM_PKG.items():
-        value = 0
-        for name, constant in parts:
-            lsb, msb = next((f[2], f[3]) for f in FIELDS
-                            if f[0] == register and f[1] == name)
-            if values[constant] >> (msb - lsb + 1):
-                raise ValueError(f"{constant} does not fit "
-                                 f"{register}.{name}")
-            value |= values[constant] << lsb
-        resets[register] = value
-    for register, names in RESET_SET.items():
-        for name in names:
-            lsb = next(f[2] for f in FIELDS
-                       if f[0] == register and f[1] == name)
-            resets[register] = resets.get(register, 0) | (1 << lsb)
+    resets = reset_words(FIELDS, values, RESET_FROM_PKG, RESET_SET)
     for register in sorted(resets, key=lambda r: values[r]):
         if resets[register]:
             define(f"CPC_{register_name(register)}_RESET",

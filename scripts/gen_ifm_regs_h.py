@@ -4,8 +4,8 @@
 import re
 import sys
 
-from gen_regs_h import check_fields, definer, field_mask, read_package, run, \
-    snake
+from gen_regs_h import check_fields, definer, field_mask, read_package, \
+    reset_words, run, snake
 
 # Fields of each register, from the register map of the interference block:
 # (register, field, lsb, msb, package width or None). A width may be an
@@ -130,16 +130,10 @@ def build(package_path):
 
     # Reset values
     lines += ["", "/* Reset values of registers that do not reset to zero */"]
-    for register in sorted(RESET_FROM_PKG, key=lambda r: values[r]):
-        value = 0
-        for name, constant in RESET_FROM_PKG[register]:
-            lsb, msb = next((f[2], f[3]) for f in FIELDS
-                            if f[0] == register and f[1] == name)
-            if values[constant] >> (msb - lsb + 1):
-                raise ValueError(f"{constant} does not fit "
-                                 f"{register}.{name}")
-            value |= values[constant] << lsb
-        define(f"IFM_{register_name(register)}_RESET", f"0x{value:08X}u")
+    resets = reset_words(FIELDS, values, RESET_FROM_PKG)
+    for register in sorted(resets, key=lambda r: values[r]):
+        define(f"IFM_{register_name(register)}_RESET",
+               f"0x{resets[register]:08X}u")
 
     lines += ["", "#endif", ""]
     return "\n".join(lines)

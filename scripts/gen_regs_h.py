@@ -196,6 +196,31 @@ def check_fields(fields, values, registers, known):
         raise ValueError("\n".join(errors))
 
 
+def reset_words(fields, values, from_pkg, set_bits=None):
+    """Compose the reset value of each register from package constants,
+    field by field, and from single-bit fields that reset to one. A constant
+    that does not fit its field is an error."""
+    def field(register, name):
+        return next((f[2], f[3]) for f in fields
+                    if f[0] == register and f[1] == name)
+
+    resets = {}
+    for register, parts in from_pkg.items():
+        value = 0
+        for name, constant in parts:
+            lsb, msb = field(register, name)
+            if values[constant] >> (msb - lsb + 1):
+                raise ValueError(f"{constant} does not fit "
+                                 f"{register}.{name}")
+            value |= values[constant] << lsb
+        resets[register] = value
+    for register, names in (set_bits or {}).items():
+        for name in names:
+            resets[register] = resets.get(register, 0) | \
+                (1 << field(register, name)[0])
+    return resets
+
+
 def definer(lines):
     """Return a function that appends one aligned #define to lines."""
     def define(name, value, comment=""):
