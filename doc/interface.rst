@@ -267,7 +267,8 @@ latency is the same for every frame and on every chip that shares the strobe.
 
 ``FRAME_COUNT.count`` frames run, each started by its own sync event, counted
 from the write that sets ``arm``. ``CTRL.arm`` clears when the last of them
-ends in the output timeline. A count of zero runs frames until ``arm`` is
+ends in the output timeline, so an event seen at the first edge of the next
+output cycle or later finds ``arm`` clear. A count of zero runs frames until ``arm`` is
 cleared by software. Clearing ``arm`` lets a running frame finish and then
 stops. Writing 1 to ``arm`` while it is set changes nothing.
 
@@ -1608,9 +1609,16 @@ The engine runs on ``clk_i`` (480 MHz) with one asynchronous active-low reset
 *at edge t* is the value that a flop clocked by rising edge t captures, and a
 register that changes at edge t shows its new value at edge t + 1.
 
-While ``rst_ni`` is low, ``pready_o``, ``pslverr_o``, ``prdata_o``,
-``corr_update_o`` and ``irq_o`` are low, ``tx_offset_o`` and ``rx_phase_o``
-are zero, and no set is taken. After the reset every register holds its reset
+While ``rst_ni`` is low, ``pready_o``, ``pslverr_o``, ``prdata_o`` and
+``irq_o`` are low and no set is taken. ``tx_offset_o``, ``rx_phase_o`` and
+``corr_update_o`` cross to the chirp controller, whose reset is its own, so
+they change only at rising edges of ``clk_i``, also when ``rst_ni`` falls.
+The engine clears them through a synchronizer of its reset: from the fifth
+edge after ``rst_ni`` falls at the latest, and until new corrections become
+active after the reset, ``tx_offset_o`` and ``rx_phase_o`` are zero and
+``corr_update_o`` is low. Before that edge they show either their values from
+before the reset or these. The clock must run while ``rst_ni`` is low, and
+``rst_ni`` must stay low for at least five edges. After the reset every register holds its reset
 value, the engine is idle with no window open, no run armed and the frame
 record not valid, every filtered phase and acquired bit is zero and no result
 is pending. A reset in mid-run loses the run. The reset does not clear the
@@ -1969,20 +1977,29 @@ counters are reported, and its tracking update is replaced by the clear.
 Corrections and frames
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o`` change only at an edge f
-at which ``frame_start_i`` is high. At such an edge the engine
+The engine takes ``frame_start_i`` into one register and acts on it one edge
+later: when ``frame_start_i`` is high at edge f, the frame start *acts* at
+edge f + 1. In this part and in `Concurrent requests`_, ``frame_start_i`` at
+an edge means a frame start that acts at that edge. Outside reset,
+``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o`` change only at an edge
+at which a frame start acts. At such an edge a, the engine
 
-* records the codes that ``tx_offset_o`` shows at edge f as the codes of the
+* records the codes that ``tx_offset_o`` shows at edge a as the codes of the
   frame, and sets the record-valid bit,
-* when corrections became pending at edge f - 1 or earlier, makes them
+* when corrections became pending at edge a - 1 or earlier, makes them
   active: ``tx_offset_o`` and ``rx_phase_o`` show them, and
-  ``corr_update_o`` is high, from edge f + 1, and the applied flag is set.
+  ``corr_update_o`` is high, from edge a + 1, and the applied flag is set.
 
-Corrections that become pending at edge f wait for the next ``frame_start_i``.
+Corrections that become pending at edge a wait for the next frame start.
 Pending corrections written twice before a frame start are applied once, with
 the later values. The chirp controller samples ``tx_offset_i`` at the edge on
-which it raises ``frame_start_o``, one edge before the engine sees
-``frame_start_i``, so a change of the output never meets the sample.
+which it raises ``frame_start_o``, two edges before the outputs can change, so
+a change of the output never meets the sample.
+
+The record and the apply both follow the one register of ``frame_start_i``.
+A reset of the chirp controller that cuts its ``frame_start_o`` short
+therefore gives either a frame start with its record and its apply, or
+neither.
 
 The record-valid bit is cleared by reset only. Because a capture path is
 shorter than a frame, the window that carries ``rx_frame_i`` belongs to the
