@@ -134,8 +134,12 @@ RUNNER_SIM_ARGS = --run '$(SIM_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
   --bench-random-init '--two-state=random:{seed} --two-state-module {module}' \
   $(RUNNER_LONG)
 
+# Labels of the tests that make test runs, all when empty
+ONLY ?=
+
 test:
 	$(RUNNER) $(RUNNER_SIM_ARGS) --out $(BUILD)/test --cache $(SIM_CACHE) \
+	  $(addprefix --only ,$(ONLY)) \
 	  --check 'regs_h=$(REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_pkg.sv --out $(REGS_H) --check' \
 	  --check 'ifm_regs_h=$(IFM_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_ifm_pkg.sv --out $(IFM_REGS_H) --check' \
 	  --check 'cpc_regs_h=$(CPC_REGS_GEN) --pkg $(IMF_ROOT)/rtl/imf_cpc_pkg.sv --out $(CPC_REGS_H) --check' \
