@@ -67,10 +67,10 @@ Targets and checks
        port through the pass-end check to the start of the mean divider,
        whose enable fans out to 47 to 78 loads before buffering. In the
        whole design that port is driven by registers of ``imf_regs``, the
-       path meets timing, and the layout meets both corners with +317.8 ps
-       of setup slack. The path was not moved to a later clock, because the
-       specification fixes the clock at which a configuration change ends a
-       pass.
+       path meets timing, and the layout meets both corners with at least
+       +220.9 ps of setup slack. The path was not moved to a later clock,
+       because the specification fixes the clock at which a configuration
+       change ends a pass.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop
