@@ -597,13 +597,12 @@ Reporting
 ~~~~~~~~~
 
 Every pass that reaches step 2 or is discarded is reported in one clock. In
-that clock ``CAL_PASSES`` is incremented, the pass-done flag is set and
-``CAL_RMS``, ``CAL_MEAN``, the result and the previous-valid bit in
-``CAL_STATUS`` and the converged and diverged flags take their new values.
-The swap request of a diverged pass or of an update is taken by
+that clock ``CAL_PASSES`` is incremented and ``CAL_RMS``, ``CAL_MEAN`` and
+the result and the previous-valid bit in ``CAL_STATUS`` take their new
+values. The swap request of a diverged pass or of an update is taken by
 predistortion at the clock edge that starts that clock, so ``pend[p]`` is set
-in it too. Fields that a result does not change hold
-their value.
+in it too. The pass-done, converged and diverged flags are set in the clock
+after that clock. Fields that a result does not change hold their value.
 
 .. list-table::
    :header-rows: 1

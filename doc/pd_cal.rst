@@ -306,21 +306,24 @@ Reporting
 
 The rms, the mean and the converged decision stay in working registers until
 the pass ends. ``CAL_PASSES``, ``CAL_RMS``, ``CAL_MEAN``, the result and the
-previous-valid bit then change in one clock, with the pulses of the
-pass-done, converged and diverged flags: 55 clocks after the ramp end for a
-discarded pass, 130 clocks after it for a diverged or frozen pass, and in the
-clock after the update's last write. A timer that the K-th ramp end starts
-holds the first two at their clocks, because a ``CAL_CTRL`` write or a commit
-then ends such a pass or leaves it at a clock that software and the
-testbench know. The engine decides such a pass as soon as the drain, the
-division and the root allow, which the assertions ``DiscardOnTime`` and
-``DecisionOnTime`` check against the report clocks, clears the sums and goes
-on counting, and only the report waits in a register. A ``CAL_CTRL`` write or a
-commit that ends the pass before the report drops it, so a diverged engine
-also leaves its stop, and a stopped engine shows stopped from its report on. An update stopped by a bus swap reports
-*none* in the clock it stops. A pass that a ``CAL_CTRL`` write or a commit
-ends reports nothing, even in the clock in which its result was due.
-Assertions in ``imf_cal`` check that these fields change only with the
+previous-valid bit then change in one clock, the report clock, 55 clocks after
+the ramp end for a discarded pass, 130 clocks after it for a diverged or
+frozen pass, and in the clock after the update's last write. A timer that the
+K-th ramp end starts holds the first two at their clocks, because a
+``CAL_CTRL`` write or a commit then ends such a pass or leaves it at a clock
+that software and the testbench know. The engine decides such a pass as soon
+as the drain, the division and the root allow, which the assertions
+``DiscardOnTime`` and ``DecisionOnTime`` check against the report clocks,
+clears the sums and goes on counting, and only the report waits in a register.
+A ``CAL_CTRL`` write or a commit that ends the pass before the report drops
+it, so a diverged engine also leaves its stop, and a stopped engine shows
+stopped from its report on. An update stopped by a bus swap reports *none* in
+the clock it stops. A pass that a ``CAL_CTRL`` write or a commit ends reports
+nothing, even in the clock in which its result was due. The engine drives the
+pulses of the pass-done, converged and diverged flags in the report clock, and
+the register file sets the flags at the edge that ends it, so ``FLAGS`` shows
+them from the next clock, and ``irq_o`` of an enabled flag rises one clock
+later. Assertions in ``imf_cal`` check that these fields change only with the
 pass-done pulse and that each pulse counts one pass.
 
 You read the four registers one at a time, so a pass that ends between two
