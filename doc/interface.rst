@@ -678,8 +678,8 @@ Passes ended early
 
 A pass in progress runs until its report. A disable, a profile change or a
 commit ends it when it takes effect before the clock that shows the report:
-a ``CAL_CTRL`` write in the clock after the edge at which it completes, a
-commit in the clock in which it is applied. A pass that is ended reports
+a ``CAL_CTRL`` write in the clock in which it completes, a commit in the
+clock in which it is applied. A pass that is ended reports
 nothing and requests no swap, and the next count starts as described above.
 One that is not ended keeps its report and its swap, which applies at the
 next lead chirp start, or outside a lead frame within 4 clocks, also when the
