@@ -909,7 +909,12 @@ the value given, others to zero.
      - RO
      - 0 armed; 1 waiting for sync; 2 frame busy in the lead timeline;
        3 frame busy in the output timeline; 4 commit pending;
-       5 configuration valid; 6 calibration busy
+       5 configuration valid; 6 calibration busy. Bit 2 is set from a frame's
+       first to its last lead cycle, and bit 3 from the frame's first lead
+       cycle to the end of its last return in the output timeline. Bit 1 is
+       ``arm`` set with bits 2 and 3 clear, so it still reads 1 in the 3 PFD
+       cycles between an accepted sync event and the frame's first lead
+       cycle.
    * - 0x00C
      - FLAGS
      - W1C
