@@ -920,7 +920,9 @@ the value given, others to zero.
      - W1C
      - 0 modulus range; 1 bank-swap collision; 2 sync during frame;
        3 configuration; 4 calibration diverged; 5 calibration converged;
-       6 monitor; 7 calibration pass done
+       6 monitor; 7 calibration pass done. A flag whose clock this document
+       does not give reads 1 within 27 clocks of the lead cycle, event,
+       request or sample that sets it.
    * - 0x010
      - IRQ_EN
      - RW
