@@ -834,7 +834,10 @@ An access ends with PSLVERR and changes nothing when it:
 * writes a predistortion bank that is active, or shadow and pending, or owned
   by the calibration engine, or requests a swap of a profile owned by it.
 
-Register writes honour ``pstrb_i`` byte by byte. Reserved bits read 0.
+Register writes honour ``pstrb_i`` byte by byte. A write with ``pstrb_i`` = 0
+to a writable register changes nothing and succeeds. This holds for ``PARK``
+and ``MASH_SEED`` too, so such a write loads neither the held FCW nor the
+LFSR. Reserved bits read 0.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
