@@ -2070,7 +2070,8 @@ it, the flag stays set. ``irq_o`` is high from one edge after a flag and its
 ``IRQ_EN`` bit are both set until one edge after either is cleared.
 
 Counters count each event once, saturate at 65,535 and are cleared by reset
-and by ``CTRL.cnt_clear``. An event at the edge of the clear is lost.
+and by ``CTRL.cnt_clear``. A counter counts a stream or window event within 24
+edges of it, and a count that falls on the edge of a clear is lost.
 
 Bus
 ~~~
