@@ -1581,8 +1581,9 @@ the value given, others to zero.
      - RO
      - 31:0 R bits 39:8 of stream s (17 integer, 15 fraction bits)
 
-``REF_LEVEL`` is for bring-up. While a window is taken its value may be read
-before or after the update of any set near the read.
+``REF_LEVEL`` is for bring-up. While a window is taken, a read with its setup
+edge at s may show its value before or after the update of any set taken in
+the 32 edges before edge s + 1.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
