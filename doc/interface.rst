@@ -2072,7 +2072,8 @@ it, the flag stays set. ``irq_o`` is high from one edge after a flag and its
 
 Counters count each event once, saturate at 65,535 and are cleared by reset
 and by ``CTRL.cnt_clear``. A counter counts a stream or window event within 24
-edges of it, and a count that falls on the edge of a clear is lost.
+edges of it and a run's outcome at its result edge or the edge before it, and
+a count that falls on the edge of a clear is lost.
 
 Bus
 ~~~
