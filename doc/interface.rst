@@ -1627,8 +1627,12 @@ The engine clears them through a synchronizer of its reset: from the fifth
 edge after ``rst_ni`` falls at the latest, and until new corrections become
 active after the reset, ``tx_offset_o`` and ``rx_phase_o`` are zero and
 ``corr_update_o`` is low. Before that edge they show either their values from
-before the reset or these. The clock must run while ``rst_ni`` is low, and
-``rst_ni`` must stay low for at least five edges. After the reset every register holds its reset
+before the reset or these, except when ``rst_ni`` falls within the setup and
+hold window of an edge at which a frame start acts with corrections pending:
+from that edge until they are zero they may show any value. The chirp
+controller samples ``tx_offset_i`` two edges before such an edge and next at
+its following frame start, so it never takes such a value. The clock must run
+while ``rst_ni`` is low, and ``rst_ni`` must stay low for at least five edges. After the reset every register holds its reset
 value, the engine is idle with no window open, no run armed and the frame
 record not valid, every filtered phase and acquired bit is zero and no result
 is pending. A reset in mid-run loses the run. The reset does not clear the
