@@ -1705,8 +1705,10 @@ specification with ``$cos`` and ``$sin``, independent of any generated
 table. When a closing window counts, it runs the normalize, the CORDIC of the
 monitor model, the three passes, the motion check and the outcome rules, and
 it keeps every channel result. At the engine's result edge it applies the
-tracking step, the step guard, a waiting clear and the pending bank, and at
-each frame strobe it records the codes and applies pending corrections.
+tracking step, the step guard, a waiting clear and the pending bank. It
+keeps ``frame_start_i`` in a register of its own, and at the edge after each
+frame strobe, where the frame start acts, it records the codes and applies
+pending corrections.
 
 The specification gives some timing freedom, and the model keeps it as a
 range rather than a fixed edge:
@@ -1734,7 +1736,29 @@ Testbench
 At every rising edge out of reset the monitor compares ``tx_offset_o``,
 ``rx_phase_o`` and ``corr_update_o`` with the model's active bank, checks
 ``irq_o`` where it is certain, checks the wait states, PSLVERR and read data
-of each access, and then steps the model. In reset every output must be low.
+of each access, and then steps the model. In reset ``pready_o``,
+``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low at every edge.
+
+The three outputs that cross to the chirp controller have checks of their
+own, in ``dv/cpc/imf_cpc_tb_cross.svh``, which both benches of the engine
+include:
+
+* A process wakes on every change of ``tx_offset_o``, ``rx_phase_o`` or
+  ``corr_update_o`` and fails the test unless the time equals that of the
+  latest rising edge of ``clk_i``. Changes at time 0 and changes from an
+  unknown value are power-up settling and are not judged.
+* The bench keeps the three values at the moment ``rst_ni`` falls. At the
+  first four edges in reset each output must show that value or zero (low),
+  and from the fifth edge on it must be zero (low).
+
+Every reset that the benches apply holds ``rst_ni`` low for at least five
+edges, and most of them fall at a falling edge of ``clk_i``, in mid-clock.
+``frame_strobe()`` returns after the edge at which the frame start acts, so
+that the frame's first window still meets the new record.
+``frame_at_pending`` holds ``frame_start_i`` high through the solve and drops
+it on the clock before the result edge, because only the result probe tells
+that edge one clock ahead, and the specification makes every edge of the
+hold a frame start of its own.
 Between sets the driver puts random marks, tags and data on the stream port.
 After each run the tests read every mapped register and both words of all 256
 channel results, so that the matrix words, which no port shows, are checked
@@ -1787,6 +1811,17 @@ Tests
    * - ``random``, ``random_init``
      - random settings and beats on several seeds, and starts from random
        state
+   * - ``reset_offsets_active``
+     - a reset at 0.1, 0.6, 1.0, 1.4 and 1.9 ns after a rising edge (a clock
+       is 2 ns) while codes are active, in turns with and without pending
+       corrections
+   * - ``reset_offsets_frame``
+     - pending corrections and a strobe at edge f, with the reset at -0.9,
+       -0.1, 0.1, 1.0, 1.9, 2.1, 3.0, 3.9 and 5.0 ns from f, so that it falls
+       around the edge that samples the strobe and around the apply at
+       f + 1. The values at the fall must be the codes from before for a
+       reset before f + 1, and the applied codes with ``corr_update_o``
+       high for a reset after it
 
 Coverage of the cascade calibration engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1909,6 +1944,50 @@ aims at.
    * - ``cov_long_window``
      - a measured window of 16,400 sets, past the 14-bit count of taken
        sets, followed by the closing window
+
+Reset of one block
+~~~~~~~~~~~~~~~~~~
+
+The two ``reset_offsets`` tests of ``dv/cpc/cpc.list`` and the two tests of
+the joint bench below reset one block while the other runs. After each reset
+of the engine the tests read ``STATUS`` on the first clock after the reset
+ends, check that the corrections are zero and that nothing is armed, pending
+or recorded, send a window with ``rx_frame_i`` and ``cont`` set and check
+that no run starts, and then run once after a frame strobe.
+
+The joint bench in ``dv/cpc_joint/`` gives each block its own ``rst_ni``.
+Its phase-code entries are zero, so the chirp controller's ``tx_phase_o`` is
+the code C[t] of the frame on every chirp. The bench checks at each frame
+start that ``tx_phase_o`` equals the ``tx_offset_o`` that the controller
+sampled at that edge, and at every chirp start that it still equals it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cpc_joint.list``
+     - What it does
+   * - ``joint_cut_strobe``
+     - With a result pending and codes shown apart from the last record, the
+       chirp controller's reset falls 0.3, 1.1 and 1.7 ns after the edge
+       that raised ``frame_start_o``. The engine's ``RECORD``, ``CODES``,
+       ``STATUS``, ``FLAGS`` and ``corr_update_o`` pulses must show a record
+       and an apply for that frame start together, or neither. The next
+       frame after the controller is programmed again must give a result.
+   * - ``joint_engine_reset``
+     - The engine's reset falls 0.3 and 1.1 ns before the edge at which the
+       controller raises ``frame_start_o``, predicted from the latency of
+       the frame before. The frame's codes must be those shown before the
+       reset or zero, and in the rest of the frame the engine must neither
+       record, apply nor start a run. The engine is then programmed again
+       and must acquire.
+
+A zero-delay simulation shows neither metastability nor a pulse that two
+flops see differently. In these tests a cut ``frame_start_o`` is low at the
+engine's next edge, and a mid-clock change of ``tx_offset_o`` is sampled
+whole. What they show is the behaviour that keeps the crossing safe: the
+crossing outputs change only at rising edges, show old values or zero in
+reset, and a frame start records and applies together or not at all.
 
 How CI runs
 -----------

@@ -72,11 +72,14 @@ task automatic cov_test_start_edges();
   arm_run();
   started = model.runs_started;
 
-  // Frame strobe and set 0 on one clock
+  // Frame start acting at the edge of set 0, one clock after the strobe
   beat_window(sets, 0, window_sets(), 0.0);
   fork
     frame_strobe();
-    send_window(sets, 16'h0001, 1'b1, 8);
+    begin
+      idle(1);
+      send_window(sets, 16'h0001, 1'b1, 8);
+    end
   join
   check(model.runs_started == started + 1, "cov_start_edges: no run started with the strobe");
 

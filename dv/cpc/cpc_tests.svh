@@ -452,11 +452,12 @@ task automatic t_clear();
   check_all();
   single_run(8, 1);
 
-  // On the frame strobe's clock: the write's setup comes three clocks before
+  // Frame start acting at the clear's edge: the write's setup comes three
+  // clocks before, and the strobe one clock before
   fork
     clear_tracking_cmd();
     begin
-      idle(3);
+      idle(2);
       frame_strobe();
     end
   join
@@ -481,7 +482,7 @@ task automatic t_reset_midrun();
     send_frame(8, 0);
     begin
       idle(900);
-      reset_dut(3);
+      reset_dut(CrossBound);
       apb_read(CpcRegStatus, v, err);
       check(!err, "reset_midrun: read after reset refused");
     end
@@ -506,7 +507,7 @@ task automatic t_reset_frame_gap();
   single_run(8, 1);
   frame_strobe();
   idle(3);
-  reset_dut(2);
+  reset_dut(CrossBound);
   program_cfg(c);
   set_ctrl(1'b1, 1'b0);
   beat_window(sets, 0, window_sets(), 0.0);
@@ -530,8 +531,17 @@ task automatic t_frame_at_pending();
     send_frame(8, 0);
     begin
       while (model.state != CpcSolve) @(negedge clk);
+
+      // Hold the strobe through the solve and drop it on the clock before
+      // the result edge, which only the result probe announces. Every edge
+      // of the hold is a frame start of its own, and the last acts at the
+      // result edge.
+      frame_start = 1'b1;
       wait_result_clock();
-      frame_strobe();
+      frame_start = 1'b0;
+      @(negedge clk);
+      check(model.frame_acted && model.result_edge == edge_count,
+            "frame_at_pending: no frame start acted at the result edge");
     end
   join
   check(model.pending, "frame_at_pending: result not pending after a strobe at its edge");
@@ -645,6 +655,119 @@ task automatic t_random_init();
   t_smoke();
 endtask
 
+//------------------------------------------------------------------------------
+// Engine reset against the crossing outputs
+
+// Corrections active from a first run, and with pend a second run's
+// corrections pending
+task automatic cross_prepare(input imf_cpc_cfg_t c, input bit pend, input string what);
+  real tx_turns[CpcTx];
+  real rx_turns[CpcRx];
+  program_cfg(c);
+  set_ctrl(1'b0, 1'b0);
+
+  // Clear tracking, so that the first run loads new phases past the guard
+  clear_tracking_cmd();
+  foreach (tx_turns[t]) tx_turns[t] = rnd_real();
+  foreach (rx_turns[r]) rx_turns[r] = rnd_real();
+  set_phases(tx_turns, rx_turns, 0.002, 8000.0);
+  single_run(8, 1);
+  frame_strobe();
+  check(model.active_codes != '0 && tx_offset == model.active_codes,
+        $sformatf("%s: no codes active before the reset", what));
+  if (pend) begin
+    tx_turns[1] += 0.03;
+    set_phases(tx_turns, rx_turns, 0.002, 8000.0);
+    single_run(8, 1);
+    check(model.pending && model.pend_codes != model.active_codes,
+          $sformatf("%s: no new corrections pending before the reset", what));
+  end
+endtask
+
+// After the reset: an access on the first clock, zero outputs, and no run
+// until the next frame start
+task automatic cross_after_reset(input imf_cpc_cfg_t c, input string what);
+  logic [CpcSetW-1:0] sets[$];
+  logic [31:0] v;
+  int started;
+  int solved;
+  reg_read(CpcRegStatus, v);
+  check(v[1:0] == 2'd0 && v[4:2] == 3'b000, $sformatf("%s: STATUS 0x%08h after the reset", what, v));
+  check(tx_offset === '0 && rx_phase === '0 && corr_update === 1'b0,
+        $sformatf("%s: corrections not zero after the reset", what));
+  program_cfg(c);
+  set_ctrl(1'b1, 1'b0);
+  started = model.runs_started;
+  beat_window(sets, 0, window_sets(), 0.0);
+  send_window(sets, 16'h0001, 1'b1, 8);
+  reg_read(CpcRegStatus, v);
+  check(v[1:0] == 2'd0 && model.runs_started == started,
+        $sformatf("%s: a run started before the first frame start after the reset", what));
+  set_ctrl(1'b0, 1'b0);
+  solved = model.runs_solved;
+  single_run(8, 1);
+  check(model.runs_solved == solved + 1,
+        $sformatf("%s: no run after the first frame start after the reset", what));
+endtask
+
+// Reset at offsets within the clock while corrections are active
+task automatic t_reset_offsets_active();
+  realtime offsets[5] = '{0.1, 0.6, 1.0, 1.4, 1.9};
+  imf_cpc_cfg_t c;
+  string what;
+  c = base_cfg(64);
+  c.tx_mask = 16'h0003;
+  c.mu = 0;
+  prepare(c, 1'b0);
+  foreach (offsets[k]) begin
+    what = $sformatf("reset_offsets_active, %0.1f ns after an edge", offsets[k]);
+    cross_prepare(c, k % 2 == 1, what);
+    idle(rnd_range(0, 6));
+    reset_after(1.0 + offsets[k], CrossBound + k % 3);
+    cross_after_reset(c, what);
+  end
+endtask
+
+// Reset around the edge f that samples the strobe and around the edge
+// f + 1 at which the frame start acts and applies pending corrections.
+// Offsets are from edge f.
+task automatic t_reset_offsets_frame();
+  realtime offsets[9] = '{-0.9, -0.1, 0.1, 1.0, 1.9, 2.1, 3.0, 3.9, 5.0};
+  imf_cpc_cfg_t c;
+  logic [CpcCodesW-1:0] shown;
+  logic [CpcCodesW-1:0] pend;
+  string what;
+  c = base_cfg(64);
+  c.tx_mask = 16'h0003;
+  c.mu = 0;
+  prepare(c, 1'b0);
+  foreach (offsets[k]) begin
+    what = $sformatf("reset_offsets_frame, %0.1f ns from the strobe's edge", offsets[k]);
+    cross_prepare(c, 1'b1, what);
+    shown = model.active_codes;
+    pend = model.pend_codes;
+
+    // Strobe at edge f, one clock on from this falling edge
+    fork
+      begin
+        frame_start = 1'b1;
+        @(negedge clk);
+        frame_start = 1'b0;
+      end
+      reset_after(1.0 + offsets[k], CrossBound + 1);
+    join
+
+    // The values at the fall: applied only when the reset came after f + 1
+    if (offsets[k] > 2.0)
+      check(cross_old_tx == pend && cross_old_update === (offsets[k] < 4.0),
+            $sformatf("%s: the apply at f + 1 not shown before the reset", what));
+    else
+      check(cross_old_tx == shown && cross_old_update === 1'b0,
+            $sformatf("%s: corrections changed before the frame start acted", what));
+    cross_after_reset(c, what);
+  end
+endtask
+
 task automatic cpc_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -675,6 +798,8 @@ task automatic cpc_test(input string name, output bit found);
     "tx_applied_1": t_tx_applied_1();
     "random": t_random();
     "random_init": t_random_init();
+    "reset_offsets_active": t_reset_offsets_active();
+    "reset_offsets_frame": t_reset_offsets_frame();
     default: found = 1'b0;
   endcase
 endtask

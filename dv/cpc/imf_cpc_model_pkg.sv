@@ -159,6 +159,8 @@ package imf_cpc_model_pkg;
     bit armed;
     bit record_valid;
     logic [CpcCodesW-1:0] record_codes;
+    bit frame_start_q;
+    bit frame_acted;
     imf_cpc_run_t snap;
     int tx_count[CpcTx];
     longint last_take;
@@ -327,6 +329,8 @@ package imf_cpc_model_pkg;
       armed = 1'b0;
       record_valid = 1'b0;
       record_codes = '0;
+      frame_start_q = 1'b0;
+      frame_acted = 1'b0;
       snap = '0;
       take_seen = 1'b0;
       last_take = 0;
@@ -1229,6 +1233,10 @@ package imf_cpc_model_pkg;
       cfg_before = cfg;
       corr_update = 1'b0;
 
+      // Register the frame strobe; the one taken at the last edge acts now
+      frame_acted = frame_start_q;
+      frame_start_q = frame_start;
+
       // Commands of a write completed at the last edge act now
       do_arm = arm_pulse;
       do_clear = clear_pulse;
@@ -1273,7 +1281,7 @@ package imf_cpc_model_pkg;
       end
 
       // Frame start: record and apply
-      if (frame_start) begin
+      if (frame_acted) begin
         record_codes = active_before;
         record_valid = 1'b1;
         if (pending_before) begin

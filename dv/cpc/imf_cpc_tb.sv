@@ -114,6 +114,7 @@ module imf_cpc_tb;
     return real'(rnd()) / 4294967296.0;
   endfunction
 
+  `include "imf_cpc_tb_cross.svh"
   `include "imf_cpc_tb_bus.svh"
   `include "imf_cpc_tb_io.svh"
   `include "imf_cpc_tb_run.svh"
@@ -127,6 +128,8 @@ module imf_cpc_tb;
     idle(32);
     $display("SCOREBOARD reads checked %0d, writes checked %0d, output edges checked %0d, result words checked %0d, edges %0d",
              reads_checked, writes_checked, output_checks, results_checked, edge_count);
+    $display("CROSSING output changes checked at edges %0d, reset edges checked %0d",
+             cross_changes, cross_reset_checks);
     $display("MODEL sets taken %0d refused %0d, windows counted %0d dropped %0d ignored %0d, runs started %0d solved %0d accepted %0d rejected %0d failed %0d, applies %0d",
              model.sets_taken, model.sets_refused, model.windows_counted, model.windows_dropped,
              model.windows_ignored, model.runs_started, model.runs_solved, model.accepted_runs,
@@ -142,6 +145,8 @@ module imf_cpc_tb;
       $finish;
     end
   endtask
+
+  always @(negedge rst_n) cross_reset_fall();
 
   // Watchdog
   always @(posedge clk) begin
@@ -174,7 +179,7 @@ module imf_cpc_tb;
     if (rng_state == 0) rng_state = 1;
     $display("TEST %s starts with seed %0d", test_name, seed);
 
-    #0.5 reset_dut(4);
+    #0.5 reset_dut(CrossBound);
     cpc_test(test_name, found);
     if (!found) scene_test(test_name, found);
     if (!found) cov_test(test_name, found);

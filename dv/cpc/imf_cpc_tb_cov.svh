@@ -193,7 +193,8 @@ longint cov_flag_until_q[CpcNumFlags];
 imf_cpc_state_e cov_change_to = CpcIdle;
 bit cov_valid_q = 1'b0;
 
-// Pins at the edge, before the design's registers move
+// Pins at the edge, before the design's registers move, and the frame start
+// that the model acted on there
 logic cov_rst_n;
 logic cov_pslverr;
 logic cov_frame_start;
@@ -381,12 +382,12 @@ always begin
   @(posedge clk);
   cov_rst_n = rst_n;
   cov_pslverr = pslverr;
-  cov_frame_start = frame_start;
   cov_rx = '{rx_valid, rx_first, rx_last, rx_data, rx_tx, rx_frame};
   #0.5;
   if (cov_rst_n !== 1'b1 || model == null) begin
     cov_valid_q = 1'b0;
   end else begin
+    cov_frame_start = model.frame_acted;
     if (cov_valid_q) begin
       cov_tally_t now;
       bit incomplete;

@@ -2,11 +2,12 @@
 //
 // Tasks for tests:
 //   reset_dut(clocks)                      reset at the next falling edge for clocks clocks
+//   reset_after(delay, clocks)             reset delay ns from now, for clocks edges
 //   idle(clocks)                           wait
 //   send_set(data, first, last, tx, frame) rx_valid_i for one clock at the next edge
 //   send_window(sets, tx, frame, spacing)  a window, one set every spacing clocks (>= 1)
 //   send_window_gaps(sets, tx, frame, gaps) the same with a gap per set
-//   frame_strobe()                         frame_start_i for one clock
+//   frame_strobe()                         frame_start_i for one clock, returns after it acts
 //   wait_idle()                            wait for the result edge of a solving run
 // The monitor checks tx_offset_o, rx_phase_o, corr_update_o, irq_o and the
 // bus on every edge against the model, then steps the model.
@@ -66,11 +67,30 @@ task automatic send_window_gaps(input logic [CpcSetW-1:0] sets[$], input logic [
   end
 endtask
 
+// Return after the edge at which the frame start acts, one edge after the
+// strobe, so that a set sent next meets the new frame record
 task automatic frame_strobe();
   if (clk !== 1'b0) @(negedge clk);
   frame_start = 1'b1;
   @(negedge clk);
   frame_start = 1'b0;
+  @(negedge clk);
+endtask
+
+// Reset that falls delay ns after the call, held for clocks edges in reset
+// and released at a falling edge. The other inputs go quiet at the first
+// falling edge in reset.
+task automatic reset_after(input realtime delay, input int clocks);
+  #(delay);
+  rst_n = 1'b0;
+  $display("reset: falls at %0.3f ns, %0.3f ns after edge %0d", $realtime,
+           $realtime - cross_rise, edge_count);
+  @(negedge clk);
+  bus_idle();
+  rx_idle();
+  frame_start = 1'b0;
+  while (cross_reset_edges < clocks) @(negedge clk);
+  rst_n = 1'b1;
 endtask
 
 // Wait until the model is idle, after a run's result edge
@@ -97,13 +117,13 @@ always @(posedge clk) begin
   bit irq_sure;
   edge_count++;
   if (!rst_n) begin
-    if ({pready, pslverr, prdata, corr_update, irq, tx_offset, rx_phase} !== '0)
-      tb_error("outputs not low in reset");
+    if ({pready, pslverr, prdata, irq} !== '0) tb_error("bus outputs or irq_o not low in reset");
+    cross_reset_edge();
     model.reset();
   end else begin
     edge_checks++;
 
-    // Corrections, which change only at a frame strobe
+    // Corrections, which change only where a frame start acts
     if (tx_offset !== model.active_codes)
       tb_error($sformatf("tx_offset_o %032h expected %032h", tx_offset, model.active_codes));
     if (rx_phase !== model.active_rx)

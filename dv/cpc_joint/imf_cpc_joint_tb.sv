@@ -32,10 +32,13 @@ module imf_cpc_joint_tb;
   localparam int unsigned AcceptedRuns = 2;
   localparam real RmsLimitDeg = 1.0;
   localparam int unsigned ResultWait = 8192;
+  localparam int unsigned FrameStartWait = 4096;
+  localparam int unsigned ResetEdges = 6;
 
   // Pins
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic chirp_rst_n = 1'b1;
+  logic cpc_rst_n = 1'b1;
   logic pfd_stb = 1'b0;
   int unsigned stb_phase = 0;
 
@@ -89,10 +92,16 @@ module imf_cpc_joint_tb;
   longint reads_checked = 0;
   longint output_checks = 0;
   bit adc_enable = 1'b0;
+  longint trigger_edge = 0;
+  longint frame_edge = 0;
+  logic [CpcCodesW-1:0] offset_at_edge;
+  logic [CpcCodesW-1:0] frame_codes;
+  int unsigned chirps_checked = 0;
+  int unsigned update_pulses = 0;
 
   imf_top u_chirp (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_ni       (chirp_rst_n),
       .pfd_stb_i    (pfd_stb),
       .sync_i       (1'b0),
       .psel_i       (chirp_psel),
@@ -120,7 +129,7 @@ module imf_cpc_joint_tb;
 
   imf_cpc_top u_cpc (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_ni       (cpc_rst_n),
       .psel_i       (psel),
       .penable_i    (penable),
       .pwrite_i     (pwrite),
@@ -165,6 +174,10 @@ module imf_cpc_joint_tb;
   function automatic void check(input bit ok, input string what);
     if (!ok) tb_error(what);
   endfunction
+
+  `include "imf_cpc_tb_cross.svh"
+
+  always @(negedge cpc_rst_n) cross_reset_fall();
 
   // Chirp controller bus, one transfer at a time
   task automatic chirp_access(input bit write, input logic [ChirpAddrW-1:0] addr,
@@ -345,12 +358,12 @@ module imf_cpc_joint_tb;
     rx_tx    = '0;
     rx_frame = 1'b0;
     rx_data  = '0;
-    if (rst_n && frame_start === 1'b1) begin
+    if (chirp_rst_n && frame_start === 1'b1) begin
       frame_chirp = 0;
       scene.frame = frame_index;
       frame_index++;
     end
-    if (rst_n && adc_enable) begin
+    if (chirp_rst_n && adc_enable) begin
       if (!window_open && adc_valid) begin
         window_open = 1'b1;
         slot_phase = 0;
@@ -395,6 +408,25 @@ module imf_cpc_joint_tb;
     end
   end
 
+  // Phase words of the controller's frames
+  // The phase-code entries are zero, so the chirp controller sends
+  // tx_phase_o = (0 + C[t]) mod 256 = C[t] with the codes C that it sampled
+  // from tx_offset_o at its frame start, on every chirp of the frame.
+  always @(negedge clk) begin
+    if (chirp_rst_n && frame_start === 1'b1) begin
+      frame_edge = edge_count;
+      frame_codes = tx_phase;
+      check(tx_phase === offset_at_edge, $sformatf(
+            "frame start: tx_phase_o 0x%032h, expected the sampled tx_offset_o 0x%032h", tx_phase,
+            offset_at_edge));
+    end
+    if (chirp_rst_n && chirp_start === 1'b1 && frame_edge != 0) begin
+      chirps_checked++;
+      check(tx_phase === frame_codes, $sformatf(
+            "chirp start: tx_phase_o 0x%032h, the frame started with 0x%032h", tx_phase, frame_codes));
+    end
+  end
+
   // Output monitor and model
   always @(posedge clk) begin
     cpc_bus_pins_t bus;
@@ -406,10 +438,13 @@ module imf_cpc_joint_tb;
       $error("test %s hung", test_name);
       $finish;
     end
-    if (!rst_n) begin
+    offset_at_edge = tx_offset;
+    if (!cpc_rst_n) begin
+      cross_reset_edge();
       model.reset();
     end else begin
       if (frame_start === 1'b1) frame_starts++;
+      if (corr_update === 1'b1) update_pulses++;
       check(tx_offset === model.active_codes && rx_phase === model.active_rx, $sformatf(
             "corrections differ from the model: tx_offset_o 0x%032h expected 0x%032h",
             tx_offset,
@@ -425,13 +460,21 @@ module imf_cpc_joint_tb;
     end
   end
 
+  // Trigger a frame at one phase of the PFD strobe, so that its frame start
+  // comes a fixed number of edges after the write
+  task automatic trigger_frame();
+    do @(negedge clk); while (stb_phase != 0);
+    chirp_write(imf_pkg::RegCtrl, 32'h0000_000B);
+    trigger_edge = edge_count;
+  endtask
+
   // One frame started by a trigger write, and the engine's result
   task automatic run_frame(output logic [CpcDataW-1:0] flags);
     int unsigned waited;
     int unsigned sent;
     sent = windows_sent;
     cpc_write(CpcRegFlags, 32'h0000_07FF);
-    chirp_write(imf_pkg::RegCtrl, 32'h0000_000B);
+    trigger_frame();
     waited = 0;
     while (windows_sent < sent + ChirpsPerFrame && waited < 2 * FrameClocks) begin
       @(negedge clk);
@@ -492,6 +535,179 @@ module imf_cpc_joint_tb;
           "frame_start_o high in %0d clocks for %0d frames", frame_starts, frames));
   endtask
 
+  //----------------------------------------------------------------------------
+  // Reset of one block while the other runs
+
+  // Registers of the engine that show a frame start's record and apply
+  typedef struct {
+    logic [CpcCodesW-1:0] record;
+    logic [CpcCodesW-1:0] codes;
+    logic [CpcDataW-1:0]  status;
+    logic [CpcDataW-1:0]  flags;
+  } engine_view_t;
+
+  task automatic read_engine_view(output engine_view_t view);
+    logic [CpcDataW-1:0] word;
+    for (int w = 0; w < CpcCodeWords; w++) begin
+      cpc_read(CpcRegRecord + CpcAddrW'(4 * w), word);
+      view.record[CpcDataW*w+:CpcDataW] = word;
+      cpc_read(CpcRegCodes + CpcAddrW'(4 * w), word);
+      view.codes[CpcDataW*w+:CpcDataW] = word;
+    end
+    cpc_read(CpcRegStatus, view.status);
+    cpc_read(CpcRegFlags, view.flags);
+  endtask
+
+  // Run frames until codes are active and a later result is pending, so that
+  // the next frame start would record codes apart from the last record and
+  // apply new ones
+  task automatic frames_until_pending(input string what);
+    logic [CpcDataW-1:0] flags;
+    int unsigned frames;
+    frames = 0;
+    while (frames < MaxFrames && !(model.pending && model.active_codes != model.record_codes)) begin
+      run_frame(flags);
+      frames++;
+    end
+    $display("%s: corrections pending after %0d more frames, codes shown 0x%032h", what, frames,
+             tx_offset);
+    check(model.pending && model.active_codes != model.record_codes, $sformatf(
+          "%s: no pending corrections with codes shown apart from the record", what));
+  endtask
+
+  // The chirp controller's reset cuts frame_start_o offset ns after the edge
+  // that raised it, while the engine runs on
+  task automatic joint_cut_strobe();
+    realtime offsets[3] = '{0.3, 1.1, 1.7};
+    engine_view_t before;
+    engine_view_t after;
+    logic [CpcDataW-1:0] flags;
+    logic [CpcCodesW-1:0] shown;
+    bit recorded;
+    bit applied;
+    int unsigned pulses;
+    int unsigned waited;
+    scene.down = 1'b0;
+    watchdog_limit = 40 * FrameClocks;
+    program_frame(1'b0);
+    program_engine();
+    adc_enable = 1'b1;
+    foreach (offsets[k]) begin
+      frames_until_pending("joint_cut_strobe");
+      cpc_write(CpcRegFlags, 32'h0000_07FF);
+      read_engine_view(before);
+      shown = tx_offset;
+      pulses = update_pulses;
+
+      // Trigger, then reset the controller while frame_start_o is high
+      trigger_frame();
+      waited = 0;
+      do begin
+        @(posedge clk);
+        #(offsets[k]);
+        waited++;
+      end while (frame_start !== 1'b1 && waited < FrameStartWait);
+      check(frame_start === 1'b1, "joint_cut_strobe: no frame start after the trigger");
+      check(tx_phase === shown, $sformatf(
+            "joint_cut_strobe: first phase words 0x%032h, codes shown 0x%032h", tx_phase, shown));
+      chirp_rst_n = 1'b0;
+      $display("joint_cut_strobe: controller reset at %0.3f ns, %0.1f ns after edge %0d that raised frame_start_o",
+               $realtime, offsets[k], edge_count);
+      repeat (ResetEdges) @(negedge clk);
+      chirp_rst_n = 1'b1;
+      repeat (8) @(negedge clk);
+
+      // Record and apply for that frame start together or not at all
+      read_engine_view(after);
+      recorded = after.record != before.record;
+      applied = after.codes != before.codes;
+      $display("joint_cut_strobe: record %s, codes %s, applied flag %b, pending %b, corr_update_o pulses %0d",
+               recorded ? "taken" : "kept", applied ? "applied" : "kept",
+               after.flags[CpcFlagApplied], after.status[4], update_pulses - pulses);
+      check(recorded == applied, $sformatf(
+            "joint_cut_strobe: record changed %b but codes changed %b", recorded, applied));
+      check(after.flags[CpcFlagApplied] == applied, $sformatf(
+            "joint_cut_strobe: applied flag %b with codes changed %b", after.flags[CpcFlagApplied],
+            applied));
+      check(after.status[4] == !applied, $sformatf(
+            "joint_cut_strobe: pending bit %b with codes changed %b", after.status[4], applied));
+      check(update_pulses - pulses == (applied ? 1 : 0), $sformatf(
+            "joint_cut_strobe: %0d corr_update_o pulses with codes changed %b",
+            update_pulses - pulses, applied));
+
+      // The controller starts over, and its next frame runs
+      program_frame(1'b0);
+      run_frame(flags);
+      check(flags[9], "joint_cut_strobe: no result in the frame after the cut");
+    end
+  endtask
+
+  // The engine's reset falls offset ns before the edge at which the chirp
+  // controller raises frame_start_o and samples tx_offset_i
+  task automatic joint_engine_reset();
+    realtime offsets[2] = '{0.3, 1.1};
+    logic [CpcDataW-1:0] status;
+    logic [CpcCodesW-1:0] shown;
+    longint latency;
+    longint predicted;
+    int started;
+    int unsigned sent;
+    int unsigned polls;
+    scene.down = 1'b0;
+    watchdog_limit = 40 * FrameClocks;
+    program_frame(1'b0);
+    adc_enable = 1'b1;
+    foreach (offsets[k]) begin
+      program_engine();
+      frames_until_pending("joint_engine_reset");
+      latency = frame_edge - trigger_edge;
+      shown = tx_offset;
+      check(shown != '0, "joint_engine_reset: no codes shown before the reset");
+
+      // Reset the engine offset ns before the frame start edge that the
+      // last frame's latency predicts
+      sent = windows_sent;
+      trigger_frame();
+      predicted = trigger_edge + latency;
+      while (edge_count < predicted - 2) @(negedge clk);
+      #(3.0 - offsets[k]);
+      cpc_rst_n = 1'b0;
+      $display("joint_engine_reset: engine reset at %0.3f ns, %0.1f ns before predicted edge %0d",
+               $realtime, offsets[k], predicted);
+      while (cross_reset_edges < ResetEdges) @(negedge clk);
+      cpc_rst_n = 1'b1;
+      check(frame_edge == predicted, $sformatf(
+            "joint_engine_reset: frame start at edge %0d, predicted %0d", frame_edge, predicted));
+
+      // The frame's codes are those shown before the reset or zero
+      $display("joint_engine_reset: the frame sends 0x%032h, shown before the reset 0x%032h",
+               frame_codes, shown);
+      check(frame_codes === shown || frame_codes === '0, $sformatf(
+            "joint_engine_reset: frame codes 0x%032h, neither 0x%032h nor zero", frame_codes,
+            shown));
+
+      // No record, no apply and no run in the rest of the frame
+      cpc_write(CpcRegCtrl, 32'h0000_0006);
+      started = model.runs_started;
+      polls = 0;
+      while (windows_sent < sent + ChirpsPerFrame && polls < 2 * FrameClocks / 64) begin
+        cpc_read(CpcRegStatus, status);
+        check(status[1:0] == 2'd0 && !status[3] && !status[4], $sformatf(
+              "joint_engine_reset: STATUS 0x%08h in the frame after the reset", status));
+        repeat (60) @(negedge clk);
+        polls++;
+      end
+      check(windows_sent == sent + ChirpsPerFrame, "joint_engine_reset: the frame's windows missing");
+      check(model.runs_started == started && tx_offset === '0, $sformatf(
+            "joint_engine_reset: run started %b, tx_offset_o 0x%032h after the frame",
+            model.runs_started != started, tx_offset));
+    end
+
+    // Runs start again after the next frame start
+    program_engine();
+    frames_until_pending("joint_engine_reset, after the last reset");
+  endtask
+
   // Test selection
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "c1_joint_up";
@@ -500,17 +716,27 @@ module imf_cpc_joint_tb;
     model = new();
     scene = new(seed);
     watchdog_limit = (MaxFrames + 2) * 2 * FrameClocks;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+
+    // Both resets fall before the first edge and hold for six edges
+    #0.5;
+    chirp_rst_n = 1'b0;
+    cpc_rst_n = 1'b0;
+    repeat (ResetEdges) @(negedge clk);
+    chirp_rst_n = 1'b1;
+    cpc_rst_n = 1'b1;
     repeat (4) @(negedge clk);
     case (test_name)
       "c1_joint_up": joint_acquire(1'b0);
       "c3_joint_down": joint_acquire(1'b1);
+      "joint_cut_strobe": joint_cut_strobe();
+      "joint_engine_reset": joint_engine_reset();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     $display(
-        "SCOREBOARD engine reads checked %0d, output edges checked %0d, windows %0d, edges %0d",
-        reads_checked, output_checks, windows_sent, edge_count);
+        "SCOREBOARD engine reads checked %0d, output edges checked %0d, windows %0d, chirps checked %0d, edges %0d",
+        reads_checked, output_checks, windows_sent, chirps_checked, edge_count);
+    $display("CROSSING output changes checked at edges %0d, reset edges checked %0d",
+             cross_changes, cross_reset_checks);
     if (tb_errors == 0) $display("TEST %s PASSED", test_name);
     else begin
       $display("TEST %s FAILED (%0d errors)", test_name, tb_errors);
