@@ -1,5 +1,7 @@
 // Chirp controller and cascade calibration engine testbench
 
+`timescale 1ns / 1ps
+
 module imf_cpc_joint_tb;
   import imf_cpc_pkg::*;
   import imf_cpc_model_pkg::*;
@@ -488,6 +490,7 @@ module imf_cpc_joint_tb;
       waited += 8;
     end while (!flags[9] && waited < ResultWait);
     check(flags[9], "engine: no result after the frame");
+    $display("joint: frame start %0d edges after the trigger write", frame_edge - trigger_edge);
   endtask
 
   // Closed-loop acquisition: the engine's codes go back into the chirp
@@ -558,29 +561,41 @@ module imf_cpc_joint_tb;
     cpc_read(CpcRegFlags, view.flags);
   endtask
 
-  // Run frames until codes are active and a later result is pending, so that
-  // the next frame start would record codes apart from the last record and
-  // apply new ones
+  // Run frames until codes are active and a later result is pending
   task automatic frames_until_pending(input string what);
     logic [CpcDataW-1:0] flags;
     int unsigned frames;
     frames = 0;
-    while (frames < MaxFrames && !(model.pending && model.active_codes != model.record_codes)) begin
+    while (frames < MaxFrames && !(model.pending && model.active_codes != '0)) begin
       run_frame(flags);
       frames++;
     end
     $display("%s: corrections pending after %0d more frames, codes shown 0x%032h", what, frames,
              tx_offset);
-    check(model.pending && model.active_codes != model.record_codes, $sformatf(
-          "%s: no pending corrections with codes shown apart from the record", what));
+    check(model.pending && model.active_codes != '0, $sformatf(
+          "%s: no pending corrections with codes shown", what));
+  endtask
+
+  // Clear the tracking and run one frame. Its frame start applies the zero
+  // corrections of the clear and records the codes shown before, and its run
+  // loads new codes, so that the next frame start would change both the
+  // record and the codes shown.
+  task automatic frame_after_clear(input string what);
+    logic [CpcDataW-1:0] flags;
+    cpc_write(CpcRegCtrl, 32'h0000_0106);
+    run_frame(flags);
+    check(model.pending && model.active_codes == '0 && model.record_codes != '0 &&
+              model.pend_codes != '0, $sformatf(
+          "%s: after the clear, pending %b, codes shown 0x%032h, record 0x%032h, pending codes 0x%032h",
+          what, model.pending, model.active_codes, model.record_codes, model.pend_codes));
   endtask
 
   // The chirp controller's reset cuts frame_start_o offset ns after the edge
   // that raised it, while the engine runs on
   task automatic joint_cut_strobe();
     realtime offsets[3] = '{0.3, 1.1, 1.7};
-    engine_view_t before;
-    engine_view_t after;
+    engine_view_t view_before;
+    engine_view_t view_after;
     logic [CpcDataW-1:0] flags;
     logic [CpcCodesW-1:0] shown;
     bit recorded;
@@ -594,8 +609,9 @@ module imf_cpc_joint_tb;
     adc_enable = 1'b1;
     foreach (offsets[k]) begin
       frames_until_pending("joint_cut_strobe");
+      frame_after_clear("joint_cut_strobe");
       cpc_write(CpcRegFlags, 32'h0000_07FF);
-      read_engine_view(before);
+      read_engine_view(view_before);
       shown = tx_offset;
       pulses = update_pulses;
 
@@ -618,22 +634,23 @@ module imf_cpc_joint_tb;
       repeat (8) @(negedge clk);
 
       // Record and apply for that frame start together or not at all
-      read_engine_view(after);
-      recorded = after.record != before.record;
-      applied = after.codes != before.codes;
+      read_engine_view(view_after);
+      recorded = view_after.record != view_before.record;
+      applied = view_after.codes != view_before.codes;
       $display("joint_cut_strobe: record %s, codes %s, applied flag %b, pending %b, corr_update_o pulses %0d",
                recorded ? "taken" : "kept", applied ? "applied" : "kept",
-               after.flags[CpcFlagApplied], after.status[4], update_pulses - pulses);
+               view_after.flags[CpcFlagApplied], view_after.status[4], update_pulses - pulses);
       check(recorded == applied, $sformatf(
             "joint_cut_strobe: record changed %b but codes changed %b", recorded, applied));
-      check(after.flags[CpcFlagApplied] == applied, $sformatf(
-            "joint_cut_strobe: applied flag %b with codes changed %b", after.flags[CpcFlagApplied],
+      check(view_after.flags[CpcFlagApplied] == applied, $sformatf(
+            "joint_cut_strobe: applied flag %b with codes changed %b", view_after.flags[CpcFlagApplied],
             applied));
-      check(after.status[4] == !applied, $sformatf(
-            "joint_cut_strobe: pending bit %b with codes changed %b", after.status[4], applied));
+      check(view_after.status[4] == !applied, $sformatf(
+            "joint_cut_strobe: pending bit %b with codes changed %b", view_after.status[4], applied));
       check(update_pulses - pulses == (applied ? 1 : 0), $sformatf(
             "joint_cut_strobe: %0d corr_update_o pulses with codes changed %b",
             update_pulses - pulses, applied));
+      check(view_after.status[3], "joint_cut_strobe: record not valid");
 
       // The controller starts over, and its next frame runs
       program_frame(1'b0);
@@ -674,6 +691,7 @@ module imf_cpc_joint_tb;
       cpc_rst_n = 1'b0;
       $display("joint_engine_reset: engine reset at %0.3f ns, %0.1f ns before predicted edge %0d",
                $realtime, offsets[k], predicted);
+      @(negedge clk);
       while (cross_reset_edges < ResetEdges) @(negedge clk);
       cpc_rst_n = 1'b1;
       check(frame_edge == predicted, $sformatf(
