@@ -39,6 +39,7 @@ module imf_cpc_ctrl_fv
       .rx_tx_i      (rx_tx_i),
       .rx_frame_i   (rx_frame_i),
       .frame_start_i(frame_start_i),
+      .frame_o      (),
       .cfg_i        (cfg_i),
       .cmd_i        (cmd_i),
       .codes_i      (codes_i),

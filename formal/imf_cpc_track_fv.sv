@@ -9,7 +9,7 @@ module imf_cpc_track_fv
     input imf_cpc_result_t result_i,
     input imf_cpc_cmd_t    cmd_i,
     input imf_cpc_state_e  state_i,
-    input logic            frame_start_i
+    input logic            frame_i
 );
 
   // Start in reset
@@ -30,7 +30,7 @@ module imf_cpc_track_fv
       .result_i     (result_i),
       .cmd_i        (cmd_i),
       .state_i      (state_i),
-      .frame_start_i(frame_start_i),
+      .frame_i      (frame_i),
       .tx_offset_o  (),
       .rx_phase_o   (),
       .corr_update_o(),

@@ -12,6 +12,7 @@ module imf_cpc_ctrl
     input  logic                [    CpcTx-1:0] rx_tx_i,
     input  logic                                rx_frame_i,
     input  logic                                frame_start_i,
+    output logic                                frame_o,
     input  imf_cpc_cfg_t                        cfg_i,
     input  imf_cpc_cmd_t                        cmd_i,
     input  logic                [CpcCodesW-1:0] codes_i,
@@ -42,6 +43,7 @@ module imf_cpc_ctrl
   imf_cpc_state_e state_d;
   imf_cpc_run_t run_q;
   logic armed_q;
+  logic frame_q;
   logic record_valid_q;
   logic [CpcCodesW-1:0] record_q;
   logic [CpcTx-1:0][CpcWinCountW-1:0] win_count_q;
@@ -238,6 +240,18 @@ module imf_cpc_ctrl
     endcase
   end
 
+  // Register the frame start once
+  // The record here and the apply in the tracking unit both follow this flop,
+  // so a frame_start_i cut short by the chirp controller's reset acts on both
+  // or on neither.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q <= 1'b0;
+    end else begin
+      frame_q <= frame_start_i;
+    end
+  end
+
   // Hold the run, the record and the window counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,7 +269,7 @@ module imf_cpc_ctrl
       if (start) begin
         run_q <= '{cfg: cfg_i, codes: record_q};
       end
-      if (frame_start_i) begin
+      if (frame_q) begin
         record_q       <= codes_i;
         record_valid_q <= 1'b1;
       end
@@ -359,7 +373,8 @@ module imf_cpc_ctrl
     end
   end
 
-  assign run_o = run_q;
+  assign frame_o = frame_q;
+  assign run_o   = run_q;
   always_comb begin
     meas_o      = meas_q;
     meas_o.data = meas_data_q;
@@ -397,6 +412,7 @@ module imf_cpc_ctrl
   `IMF_ASSERT(MeasSpacing_A, meas_q.valid |-> meas_gap_q >= (GapW + 1)'(CpcSetPeriod))
   `IMF_ASSERT(TakeSpacing_A, take |-> gap_q == '0)
   `IMF_ASSERT(StartRecord_A, start |-> record_valid_q)
+  `IMF_ASSERT(RecordAtFrame_A, $stable(record_q) || $past(frame_q))
   `IMF_ASSERT(StartTake_A, start |-> take_first && rx_frame_i)
   `IMF_ASSERT(RunStable_A, (state_q != CpcIdle) && !start |=> $stable(run_q))
   `IMF_ASSERT(MeasInRun_A, set_meas |-> (state_q == CpcCollect) || start)

@@ -55,6 +55,7 @@ module imf_cpc_top
   logic clip_evt;
   logic solve_start;
   logic run_done;
+  logic frame;
 
   // Registers
   imf_cpc_regs u_regs (
@@ -95,6 +96,7 @@ module imf_cpc_top
       .rx_tx_i      (rx_tx_i),
       .rx_frame_i   (rx_frame_i),
       .frame_start_i(frame_start_i),
+      .frame_o      (frame),
       .cfg_i        (cfg),
       .cmd_i        (cmd),
       .codes_i      (tx_offset_o),
@@ -140,7 +142,7 @@ module imf_cpc_top
       .result_i     (result),
       .cmd_i        (cmd),
       .state_i      (status.state),
-      .frame_start_i(frame_start_i),
+      .frame_i      (frame),
       .tx_offset_o  (tx_offset_o),
       .rx_phase_o   (rx_phase_o),
       .corr_update_o(corr_update_o),

@@ -12,8 +12,8 @@ module imf_cpc_track
     input imf_cpc_cmd_t    cmd_i,
     input imf_cpc_state_e  state_i,
 
-    // Frame boundary
-    input logic frame_start_i,
+    // Frame start, acting at this edge
+    input logic frame_i,
 
     // Corrections
     output logic [   CpcCodesW-1:0] tx_offset_o,
@@ -470,7 +470,7 @@ module imf_cpc_track
   end
 
   // Hold the pending bank until a frame start applies it
-  assign apply = frame_start_i && pending_q;
+  assign apply = frame_i && pending_q;
   assign pending_d = bank_write || (pending_q && !apply);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,9 +580,9 @@ module imf_cpc_track
 `endif
 
   // Outputs change only at a frame start edge
-  `IMF_ASSERT(CodesAtFrame_A, $stable(tx_offset_o) || $past(frame_start_i))
-  `IMF_ASSERT(PhasesAtFrame_A, $stable(rx_phase_o) || $past(frame_start_i))
-  `IMF_ASSERT(UpdateAfterFrame_A, !corr_update_o || $past(frame_start_i))
+  `IMF_ASSERT(CodesAtFrame_A, $stable(tx_offset_o) || $past(frame_i))
+  `IMF_ASSERT(PhasesAtFrame_A, $stable(rx_phase_o) || $past(frame_i))
+  `IMF_ASSERT(UpdateAfterFrame_A, !corr_update_o || $past(frame_i))
 
   // Pending bank stable from its write to its application
   `IMF_ASSERT(PendingBankStable_A, $stable({code_pend_q, phase_pend_q}) || $past(bank_write))

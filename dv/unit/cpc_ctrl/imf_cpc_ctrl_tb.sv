@@ -23,6 +23,7 @@ module imf_cpc_ctrl_tb;
   logic [CpcTx-1:0] rx_tx;
   logic rx_frame;
   logic frame_start;
+  logic frame;
   imf_cpc_cfg_t cfg;
   imf_cpc_cmd_t cmd;
   logic [CpcCodesW-1:0] codes;
@@ -47,6 +48,8 @@ module imf_cpc_ctrl_tb;
   bit win_first_win;
   imf_cpc_state_e state;
   bit armed;
+  bit frame_acts;
+  logic [CpcCodesW-1:0] frame_codes;
   bit record_valid;
   logic [CpcCodesW-1:0] record_codes;
   imf_cpc_run_t snapshot;
@@ -69,6 +72,7 @@ module imf_cpc_ctrl_tb;
   int count_ignored;
   int count_overrun;
   int count_framing;
+  int count_late_codes;
 
   imf_cpc_ctrl dut (
       .clk_i        (clk),
@@ -80,6 +84,7 @@ module imf_cpc_ctrl_tb;
       .rx_tx_i      (rx_tx),
       .rx_frame_i   (rx_frame),
       .frame_start_i(frame_start),
+      .frame_o      (frame),
       .cfg_i        (cfg),
       .cmd_i        (cmd),
       .codes_i      (codes),
@@ -208,11 +213,15 @@ module imf_cpc_ctrl_tb;
       end
     end
 
+    // Act on the frame start of the edge before
     armed = (armed || cmd.arm) && !started;
-    if (frame_start) begin
+    if (frame_acts) begin
+      if (codes !== frame_codes) count_late_codes++;
       record_codes = codes;
       record_valid = 1'b1;
     end
+    frame_acts  = frame_start;
+    frame_codes = codes;
     if (run_done && (state_before == CpcSolve)) state = CpcIdle;
   endtask
 
@@ -262,6 +271,7 @@ module imf_cpc_ctrl_tb;
     if (status.record_valid !== record_valid) fail("record valid differs");
     if (status.open !== open) fail($sformatf("open %b, expected %b", status.open, open));
     if (status.record !== record_codes) fail("record differs");
+    if (frame !== frame_acts) fail($sformatf("frame %b, expected %b", frame, frame_acts));
     if ((state != CpcIdle) && (run !== snapshot)) fail("run snapshot differs");
     if (solve_start !== (edge_count == solve_due)) begin
       fail($sformatf("solve start %b, due at edge %0d", solve_start, solve_due));
@@ -293,6 +303,8 @@ module imf_cpc_ctrl_tb;
     rx_last = $urandom();
     rx_frame = $urandom();
     rx_tx = CpcTx'($urandom());
+    // Change the codes between a frame start and the edge at which it acts
+    if (frame_start && $urandom_range(0, 1)) codes = {4{$urandom()}};
     frame_start = ($urandom_range(0, 199) == 0);
     cmd.arm = ($urandom_range(0, 299) == 0);
     cmd.clear = 1'b0;
@@ -366,6 +378,9 @@ module imf_cpc_ctrl_tb;
     taken = 0;
     state = CpcIdle;
     armed = 1'b0;
+    frame_acts = 1'b0;
+    frame_codes = '0;
+    count_late_codes = 0;
     record_valid = 1'b0;
     record_codes = '0;
     snapshot = '0;
@@ -406,7 +421,10 @@ module imf_cpc_ctrl_tb;
              count_counted, count_ignored, model_drops, count_overrun, count_framing);
     if (dut_drops != model_drops)
       fail($sformatf("%0d drop pulses at the end, expected %0d", dut_drops, model_drops));
+    $display("cpc_ctrl: %0d frame starts recorded codes that changed after frame_start_i",
+             count_late_codes);
     if (count_solves == 0 || count_meas == 0) fail("no solve or no measured set");
+    if (count_late_codes == 0) fail("no frame start met a change of the codes");
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
     end else begin

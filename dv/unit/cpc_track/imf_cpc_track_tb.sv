@@ -37,7 +37,7 @@ module imf_cpc_track_tb;
   imf_cpc_result_t                            result;
   imf_cpc_cmd_t                               cmd;
   imf_cpc_state_e                             state;
-  logic                                       frame_start;
+  logic                                       frame;
   logic                  [   CpcCodesW-1:0]   tx_offset;
   logic                  [CpcRxPhasesW-1:0]   rx_phase;
   logic                                       corr_update;
@@ -86,7 +86,7 @@ module imf_cpc_track_tb;
       .result_i     (result),
       .cmd_i        (cmd),
       .state_i      (state),
-      .frame_start_i(frame_start),
+      .frame_i      (frame),
       .tx_offset_o  (tx_offset),
       .rx_phase_o   (rx_phase),
       .corr_update_o(corr_update),
@@ -246,7 +246,7 @@ module imf_cpc_track_tb;
       bit clr;
       bit apply_now;
       int kind;
-      fs = frame_start;
+      fs = frame;
       clr = cmd.clear;
       apply_now = fs && m_pending;
 
@@ -380,10 +380,10 @@ module imf_cpc_track_tb;
       clear_now = ($urandom_range(999) < clear_percent) || clear_req;
       clear_req = 1'b0;
       cmd.clear   <= clear_now;
-      frame_start <= ($urandom_range(99) < frame_percent)
+      frame <= ($urandom_range(99) < frame_percent)
           || (clear_now && frame_with_clear && $urandom_range(2) == 0);
       if (done && frame_at_done && $urandom_range(1)) begin
-        frame_start <= 1'b1;
+        frame <= 1'b1;
       end
       if (done && clear_at_done && $urandom_range(5) == 0) begin
         cmd.clear <= 1'b1;
@@ -523,7 +523,7 @@ module imf_cpc_track_tb;
     result = '0;
     cmd = '0;
     state = CpcIdle;
-    frame_start = 1'b0;
+    frame = 1'b0;
     frame_percent = 3;
     clear_percent = 0;
     fail_percent = 10;
