@@ -3,6 +3,7 @@ ${IMF_ROOT}/rtl/imf_pkg.sv
 ${IMF_ROOT}/rtl/imf_cpc_pkg.sv
 ${IMF_ROOT}/rtl/imf_ram_sp.sv
 ${IMF_ROOT}/rtl/imf_cordic.sv
+${IMF_ROOT}/rtl/imf_sync_reset.sv
 ${IMF_ROOT}/rtl/imf_cpc_norm.sv
 ${IMF_ROOT}/rtl/imf_cpc_mean.sv
 ${IMF_ROOT}/rtl/imf_cpc_list.sv

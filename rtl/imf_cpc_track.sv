@@ -117,6 +117,7 @@ module imf_cpc_track
   logic [CpcTx-1:0][CpcCodeW-1:0] code_act_q;
   logic [CpcRx-1:0][CpcPhaseW-1:0] phase_act_q;
   logic corr_update_q;
+  logic reset_seen;
 
   // Pipeline stage 1: estimate and filter value
   logic s1_valid_q;
@@ -490,9 +491,19 @@ module imf_cpc_track
     end
   end
 
+  // Synchronize the reset for the output clear
+  imf_sync_reset u_sync_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .reset_o(reset_seen)
+  );
+
   // Apply the corrections that were pending before the frame start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // The outputs cross to the chirp controller, whose reset is its own. They
+  // have no asynchronous reset and are cleared at an edge from the
+  // synchronized reset, so a falling rst_ni never changes them between edges.
+  always_ff @(posedge clk_i) begin
+    if (reset_seen) begin
       code_act_q    <= '0;
       phase_act_q   <= '0;
       corr_update_q <= 1'b0;
@@ -583,6 +594,11 @@ module imf_cpc_track
   `IMF_ASSERT(CodesAtFrame_A, $stable(tx_offset_o) || $past(frame_i))
   `IMF_ASSERT(PhasesAtFrame_A, $stable(rx_phase_o) || $past(frame_i))
   `IMF_ASSERT(UpdateAfterFrame_A, !corr_update_o || $past(frame_i))
+
+  // Outputs cleared while the synchronized reset is seen
+  `IMF_ASSERT(ClearedAfterReset_A, !$past(reset_seen)
+              || ({tx_offset_o, rx_phase_o, corr_update_o} == '0))
+  `IMF_ASSERT(NoApplyInClear_A, !reset_seen || !apply)
 
   // Pending bank stable from its write to its application
   `IMF_ASSERT(PendingBankStable_A, $stable({code_pend_q, phase_pend_q}) || $past(bank_write))

@@ -28,6 +28,8 @@ module imf_cpc_track_tb;
     SeenFrameAtClear,
     SeenPendingTwice,
     SeenSignApplied,
+    SeenResetAtApply,
+    SeenResetClear,
     NumSeen
   } seen_e;
 
@@ -78,6 +80,17 @@ module imf_cpc_track_tb;
   bit                                         frame_with_clear;
   bit                                         clear_req;
   int                                         seen_mu        [8];
+  int                                         reset_every;
+  bit                                         drive_off;
+
+  // Reset crossing state
+  logic                  [   CpcCodesW-1:0]   held_codes;
+  logic                  [CpcRxPhasesW-1:0]   held_phases;
+  logic                                       held_update;
+  int                                         edges_in_reset;
+  int                                         edges_out_of_reset;
+  bit                                         released;
+  realtime                                    last_rise;
 
   imf_cpc_track dut (
       .clk_i        (clk),
@@ -374,19 +387,77 @@ module imf_cpc_track_tb;
   end
 
   // Random frame starts and clears between runs
+  // In the engine a clear or a result needs several edges after reset, so
+  // the bench sends neither in the first three edges after a release.
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !drive_off && edges_out_of_reset >= 3) begin
       bit clear_now;
       clear_now = ($urandom_range(999) < clear_percent) || clear_req;
       clear_req = 1'b0;
-      cmd.clear   <= clear_now;
-      frame <= ($urandom_range(99) < frame_percent)
+      cmd.clear <= clear_now;
+      frame     <= ($urandom_range(99) < frame_percent)
           || (clear_now && frame_with_clear && $urandom_range(2) == 0);
       if (done && frame_at_done && $urandom_range(1)) begin
         frame <= 1'b1;
       end
       if (done && clear_at_done && $urandom_range(5) == 0) begin
         cmd.clear <= 1'b1;
+      end
+    end else if (!rst_n || edges_out_of_reset < 3) begin
+      cmd.clear <= 1'b0;
+      frame     <= 1'b0;
+    end
+  end
+
+  // Count the edges in and out of reset
+  always @(posedge clk) begin
+    last_rise = $realtime;
+    if (!rst_n) begin
+      edges_in_reset++;
+      edges_out_of_reset = 0;
+      if (edges_in_reset == 1 && frame && m_pending) seen[SeenResetAtApply]++;
+    end else begin
+      edges_out_of_reset++;
+      released = 1'b1;
+    end
+  end
+
+  // Keep the corrections shown when reset falls
+  always @(negedge rst_n) begin
+    held_codes = tx_offset;
+    held_phases = rx_phase;
+    held_update = corr_update;
+    edges_in_reset = 0;
+    if ({held_codes, held_phases, held_update} != '0) seen[SeenResetClear]++;
+  end
+
+  // Let the corrections change only at a rising edge
+  always @(tx_offset or rx_phase or corr_update) begin
+    if ($realtime > 0 && $realtime != last_rise) begin
+      fail("corrections changed between rising edges");
+    end
+  end
+
+  // Check the corrections in reset: held or zero, zero from the third edge
+  // The first reset starts from unknown outputs and is checked from its
+  // third edge only.
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      bit bank_zero;
+      bit bank_held;
+      bank_zero = {tx_offset, rx_phase} === '0;
+      bank_held = tx_offset === held_codes && rx_phase === held_phases;
+      if (edges_in_reset >= 3 && (!bank_zero || corr_update !== 1'b0)) begin
+        fail($sformatf("corrections not zero %0d edges into reset", edges_in_reset));
+      end else if (edges_in_reset < 3 && released) begin
+        if (!bank_zero && !bank_held) begin
+          fail($sformatf("corrections neither held nor zero %0d edges into reset",
+                         edges_in_reset));
+        end
+        if (corr_update !== 1'b0 && corr_update !== held_update) begin
+          fail($sformatf("corr_update neither held nor low %0d edges into reset",
+                         edges_in_reset));
+        end
       end
     end
   end
@@ -484,9 +555,24 @@ module imf_cpc_track_tb;
     repeat ($urandom_range(0, 12)) @(negedge clk);
   endtask
 
-  task automatic do_reset();
+  // Reset for five edges, falling at a random point of the clock
+  // With at_frame set the bench raises the frame start for the first edge in
+  // reset, which the reset must cut.
+  task automatic do_reset(bit at_frame);
+    int tenths;
+    drive_off = 1'b1;
+    #0.05;
+    if (at_frame) begin
+      frame = 1'b1;
+    end
+    tenths = $urandom_range(1, 18);
+    if (tenths >= 10) tenths++;
+    #(0.1 * tenths - 0.05);
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    if (clk) @(negedge clk);
+    @(negedge clk);
+    frame = 1'b0;
+    repeat (4) @(negedge clk);
     for (int k = 0; k < Items; k++) begin
       m_filt[k]    = 0;
       m_acq[k]     = 0;
@@ -499,6 +585,7 @@ module imf_cpc_track_tb;
     m_pending = 0;
     m_writes_since_frame = 0;
     rst_n = 1'b1;
+    drive_off = 1'b0;
     @(negedge clk);
   endtask
 
@@ -518,6 +605,11 @@ module imf_cpc_track_tb;
     foreach (seen[i]) seen[i] = 0;
     foreach (seen_mu[i]) seen_mu[i] = 0;
     clear_req = 1'b0;
+    drive_off = 1'b0;
+    edges_in_reset = 0;
+    edges_out_of_reset = 0;
+    released = 1'b0;
+    last_rise = 0;
     rst_n = 1'b0;
     run = '0;
     result = '0;
@@ -535,6 +627,7 @@ module imf_cpc_track_tb;
     clear_solve_percent = 0;
     frame_with_clear = 0;
     runs = 120;
+    reset_every = 80;
 
     unique case (test_name)
       "cpc_track_acquire": begin
@@ -562,6 +655,13 @@ module imf_cpc_track_tb;
         clear_percent = 8;
         runs = 150;
       end
+      "cpc_track_reset": begin
+        frame_percent = 20;
+        frame_at_done = 1;
+        clear_percent = 4;
+        runs = 120;
+        reset_every = 3;
+      end
       default: begin
         clear_percent = 1;
         clear_at_done = 1;
@@ -573,14 +673,25 @@ module imf_cpc_track_tb;
     endcase
 
     $display("TEST %s: %0d runs, seed %0d", test_name, runs, seed);
-    do_reset();
+    @(negedge clk);
+    do_reset(1'b0);
     for (int r = 0; r < runs; r++) begin
       one_run();
       if (r % 50 == 49) begin
         $display("  %0d runs, %0d errors", r + 1, errors);
       end
-      if (test_name == "cpc_track_random" && r % 80 == 79) begin
-        do_reset();
+      if ((test_name == "cpc_track_random" || test_name == "cpc_track_reset")
+          && r % reset_every == reset_every - 1) begin
+        // Wait for a frame start to be able to apply, then cut it half the time
+        if (test_name == "cpc_track_reset" && $urandom_range(1)) begin
+          repeat (40) begin
+            if (m_pending) break;
+            @(negedge clk);
+          end
+          do_reset(m_pending);
+        end else begin
+          do_reset(1'b0);
+        end
       end
     end
     repeat (200) @(negedge clk);
@@ -617,6 +728,11 @@ module imf_cpc_track_tb;
         require(SeenFrameEmpty);
         require(SeenFrameAtDone);
         require(SeenPendingTwice);
+      end
+      "cpc_track_reset": begin
+        require(SeenResetAtApply);
+        require(SeenResetClear);
+        require(SeenFrameApply);
       end
       default: begin
         require(SeenAccept);
