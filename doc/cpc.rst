@@ -24,7 +24,8 @@ Units
      - flops
    * - ``imf_cpc_ctrl``
      - overrun and framing, window tags, run state, settings snapshot, frame
-       code record, windows per transmitter, closing window, measured sets
+       start register, frame code record, windows per transmitter, closing
+       window, measured sets
      - flops
    * - ``imf_cpc_corr``
      - NCO, cosine and Hann tables, reference per set, two lanes of complex
@@ -75,8 +76,38 @@ When the solve's result is complete, the tracking unit works through the 32
 estimates twice, once for the step guard and once for the update, and writes
 the filters, acquired bits, rejection count and pending corrections at the
 run's result edge, which it signals to the controller. The controller leaves
-the solve state there. The tracking unit also owns the outputs and changes
-them only at an edge with ``frame_start_i`` high.
+the solve state there.
+
+Frame starts and the outputs
+----------------------------
+
+``frame_start_i`` goes into a single flop in the controller. Its output,
+``frame_o`` of the controller and ``frame_i`` of the tracking unit, is the
+frame start that acts: when ``frame_start_i`` is high at edge f, the
+controller records the codes on ``tx_offset_o`` and the tracking unit applies
+the pending corrections at edge f + 1. Both follow the same flop, so a pulse
+that the chirp controller's reset cuts short gives a record and an apply, or
+neither.
+
+The tracking unit owns ``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o``.
+They come straight from its active registers, which the status readback of
+the codes and the frame record also read. These 417 flops have no
+asynchronous reset, unlike the rest of the engine, because the chirp
+controller samples ``tx_offset_i`` under a reset of its own. They load the
+pending corrections at an edge with ``frame_i`` high and hold otherwise.
+``imf_sync_reset`` passes ``rst_ni`` through two flops without reset, and
+while its output is high the registers clear to zero at each edge, before
+any load. When ``rst_ni`` falls between edges e0 and e1, the chain sees it at
+e1 and e2 and the registers clear at e3, so the outputs read zero from edge
+e4. The chain also holds the clear for two edges after ``rst_ni`` rises.
+Neither a result nor a clear command can make corrections pending that soon,
+which an assertion checks.
+
+A reset that falls just before an edge at which a frame start acts cuts
+``frame_o`` and the pending bit, and the load at that edge may then settle
+to any value. The chirp controller sampled ``tx_offset_i`` two edges
+earlier and samples it next at the following frame start, and the clear has
+overwritten the registers by then.
 
 Rates and latency
 -----------------
@@ -99,5 +130,11 @@ Rates and latency
        measured set
      - 1,659 clocks measured with every transmitter enabled
    * - Apply
-     - the clock after the first ``frame_start_i`` after the result
-     - the tracking unit's output registers load at that edge
+     - from edge f + 2, where f is the first edge at or after the result edge
+       with ``frame_start_i`` high
+     - the controller registers ``frame_start_i`` at f, and the tracking
+       unit's output registers load at f + 1
+   * - Output clear in reset
+     - zero from the fifth edge after ``rst_ni`` falls, with ``rst_ni`` low
+       for at least five edges
+     - zero from edge e4 when ``rst_ni`` falls between edges e0 and e1

@@ -122,6 +122,10 @@ A clear acts at the edge on which ``cmd_i.clear`` is high. It waits when the
 run state is solve or a result is being processed, and then acts at the
 result edge in place of the run's update, after the run's events.
 
+The unit takes the frame start from the controller's register as
+``frame_i``, one edge after ``frame_start_i``. The table gives what happens
+at an edge with ``frame_i`` high.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -136,6 +140,10 @@ result edge in place of the run's update, after the run's events.
    * - nothing pending
      - the outputs stay
 
+The output registers have no asynchronous reset. They clear to zero at
+every edge at which ``imf_sync_reset`` shows the reset, and the clear wins
+over a load. :doc:`cpc` gives the timing.
+
 Checks
 ------
 
@@ -144,9 +152,10 @@ handshake (ready one clock, at s + 2 or s + 4, error only with ready, read data
 zero elsewhere), writes and commands only after a good completion, one
 request per table access and never a result write, and the setting ranges.
 The tracking unit checks that its outputs change only after a frame start
-edge, that the pending bank is stable from its write to its use, that no
-clear is lost, that the result edge comes within 100 clocks, and that
-``run_i`` and ``result_i`` hold while it works.
+edge, that they are zero while the synchronized reset is still seen after a
+release and no frame start applies then, that the pending bank is stable
+from its write to its use, that no clear is lost, that the result edge comes
+within 100 clocks, and that ``run_i`` and ``result_i`` hold while it works.
 
 The unit benches in ``dv/unit/cpc_track`` and ``dv/unit/cpc_regs`` check the
 two units against references written in the benches.
