@@ -43,7 +43,6 @@ module imf_cpc_ctrl
   imf_cpc_state_e state_d;
   imf_cpc_run_t run_q;
   logic armed_q;
-  logic frame_q;
   logic record_valid_q;
   logic [CpcCodesW-1:0] record_q;
   logic [CpcTx-1:0][CpcWinCountW-1:0] win_count_q;
@@ -161,8 +160,7 @@ module imf_cpc_ctrl
 
   assign start_ref_hot = CpcTx'(1) << cfg_i.ref_tx;
   assign run_ref_hot = CpcTx'(1) << run_q.cfg.ref_tx;
-  // Test for a single tag bit without $onehot, which the proof front end
-  // does not read
+  // Test for a single tag bit without $onehot, which the proof front end lacks
   assign tag_one = (rx_tx_i != '0) && ((rx_tx_i & (rx_tx_i - 1'b1)) == '0);
   assign start_measured = tag_one && |(rx_tx_i & start_open);
   assign run_measured = tag_one && |(rx_tx_i & run_open);
@@ -244,6 +242,8 @@ module imf_cpc_ctrl
   // The record here and the apply in the tracking unit both follow this flop,
   // so a frame_start_i cut short by the chirp controller's reset acts on both
   // or on neither.
+  logic frame_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q <= 1'b0;

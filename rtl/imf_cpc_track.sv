@@ -117,7 +117,6 @@ module imf_cpc_track
   logic [CpcTx-1:0][CpcCodeW-1:0] code_act_q;
   logic [CpcRx-1:0][CpcPhaseW-1:0] phase_act_q;
   logic corr_update_q;
-  logic reset_seen;
 
   // Pipeline stage 1: estimate and filter value
   logic s1_valid_q;
@@ -492,6 +491,8 @@ module imf_cpc_track
   end
 
   // Synchronize the reset for the output clear
+  logic reset_seen;
+
   imf_sync_reset u_sync_reset (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
