@@ -819,8 +819,8 @@ starts it in reset.
    * - ``imf_cpc_track``
      - ``imf_cpc_track``
      - full
-     - k-induction of depth 2, unbounded
-     - 3 s
+     - k-induction of depth 4, unbounded
+     - 5 s
    * - ``imf_cpc_apb``
      - ``imf_cpc_regs``
      - full
@@ -828,7 +828,8 @@ starts it in reset.
      - 30 s
 
 The run times are from ``sby`` running each proof alone on a machine of 8
-cores shared with other work. In a full ``make formal`` on the same machine,
+cores shared with other work. ``imf_cpc_track`` was timed alone after its
+change to depth 4, the others before it. In a full ``make formal`` on the same machine,
 beside the engine's simulations, they took 42 s, 10 s, 34 s and 309 s.
 
 The proof front end does not read ``$onehot``, so the single tag bit test in
@@ -906,8 +907,13 @@ the read data are not checked.
 Correction timing
 ~~~~~~~~~~~~~~~~~
 
-``imf_cpc_track_props`` keeps the corrections and ``frame_start_i`` of the
-previous clock.
+The tracking unit takes the frame start from the controller's register as
+``frame_i``, so a frame start acts at an edge with ``frame_i`` high.
+``imf_cpc_track_props`` keeps the corrections and ``frame_i`` of the previous
+clock and ``rst_ni`` of the last three clocks, in flops without reset. The
+properties therefore hold while ``rst_ni`` is low too. They are checked from
+the fourth clock on, once the history is filled, which the property module
+tracks with bits that start at zero.
 
 .. list-table::
    :header-rows: 1
@@ -917,11 +923,22 @@ previous clock.
      - Statement
    * - ``TrackCodesAtFrame_A``, ``TrackPhasesAtFrame_A``
      - ``tx_offset_o`` and ``rx_phase_o`` change only on the clock after an
-       edge with ``frame_start_i`` high
+       edge with ``frame_i`` high and ``rst_ni`` high, or to zero three
+       clocks after ``rst_ni`` was low
    * - ``TrackUpdateAtFrame_A``
-     - ``corr_update_o`` is high only on such a clock
+     - ``corr_update_o`` is high only on the clock after an edge with
+       ``frame_i`` high and ``rst_ni`` high
+   * - ``TrackClearedAfterReset_A``
+     - three clocks after an edge with ``rst_ni`` low, ``tx_offset_o`` and
+       ``rx_phase_o`` are zero and ``corr_update_o`` is low
 
-No input is constrained. Which values the corrections take is not checked.
+The harness starts the unit in reset and constrains no other input, and no
+assumption on the length of a reset is needed. The output registers and the
+reset synchronizer have no reset and start from any value. The proof models
+a reset that falls at an edge, so it does not cover a reset that falls
+inside the setup window of an edge. Which values the corrections take is not
+checked, and neither is the registered frame start in the controller, which
+the controller's unit bench compares with ``frame_start_i``.
 
 APB slave of the engine
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -979,8 +996,18 @@ with the properties bound.
      - Run
      - Fails
    * - corrections applied at any clock with a pending bank
-     - 10 clocks
+     - 12 clocks
      - ``TrackUpdateAtFrame_A``
+   * - corrections reset asynchronously by ``rst_ni``, as before the
+       synchronized clear
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
+   * - the synchronized clear left out
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
+   * - a reset synchronizer of three stages
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
    * - a failed write still applied
      - 12 clocks
      - ``CpcErrorKeepsRegisters_A``, ``CpcChirpsInRange_A``
@@ -1004,7 +1031,12 @@ with the properties bound.
      - ``CountBound_A``, ``CountRangeLemma_A``, ``CountMeasuredLemma_A``
 
 Three copies were not seen to fail. The corrections written at the bank write
-need a longer run than 20 clocks to reach a bank write. A closing window
+need a longer run than 20 clocks to reach a bank write. For the same reason
+the copy with the asynchronous reset fails only through ``corr_update_o``,
+after an apply in the two clocks after a release, and
+``TrackCodesAtFrame_A`` was not seen to fail on it, since the corrections
+are still zero within the bound. The unit test ``cpc_track_reset`` fails on
+that copy, because the corrections change when ``rst_ni`` falls. A closing window
 judged without every transmitter counted did not occur in the tests
 ``chirps`` and ``random``, whose closing window comes after the last counted
 one. Giving the solve the matrix port during a flush breaks no property,
