@@ -1968,9 +1968,11 @@ sampled at that edge, and at every chirp start that it still equals it.
    * - Test of ``cpc_joint.list``
      - What it does
    * - ``joint_cut_strobe``
-     - With a result pending and codes shown apart from the last record, the
-       chirp controller's reset falls 0.3, 1.1 and 1.7 ns after the edge
-       that raised ``frame_start_o``. The engine's ``RECORD``, ``CODES``,
+     - A clear and one frame leave zero codes shown, the codes before them
+       recorded and new codes pending, so that a frame start would change
+       both the record and the codes. The chirp controller's reset then
+       falls 0.3, 1.1 and 1.7 ns after the edge that raised
+       ``frame_start_o``. The engine's ``RECORD``, ``CODES``,
        ``STATUS``, ``FLAGS`` and ``corr_update_o`` pulses must show a record
        and an apply for that frame start together, or neither. The next
        frame after the controller is programmed again must give a result.
