@@ -92,12 +92,11 @@ neither.
 The tracking unit owns ``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o``.
 They come straight from its active registers, which the status readback of
 the codes and the frame record also read. These 417 flops have no
-asynchronous reset, unlike the rest of the engine, because the chirp
-controller samples ``tx_offset_i`` under a reset of its own. They load the
-pending corrections at an edge with ``frame_i`` high and hold otherwise.
-``imf_sync_reset`` passes ``rst_ni`` through two flops without reset, and
-while its output is high the registers clear to zero at each edge, before
-any load. When ``rst_ni`` falls between edges e0 and e1, the chain sees it at
+asynchronous reset, because the chirp controller samples ``tx_offset_i``
+under a reset of its own. They load the pending corrections at an edge with
+``frame_i`` high and hold otherwise. ``imf_sync_reset`` passes ``rst_ni``
+through two flops without reset, and while its output is high the registers
+clear to zero at every edge. The clear takes priority over a load. When ``rst_ni`` falls between edges e0 and e1, the chain sees it at
 e1 and e2 and the registers clear at e3, so the outputs read zero from edge
 e4. The chain also holds the clear for two edges after ``rst_ni`` rises.
 Neither a result nor a clear command can make corrections pending that soon,
