@@ -119,6 +119,7 @@ module imf_cpc_tb;
   `include "imf_cpc_tb_run.svh"
   `include "cpc_tests.svh"
   `include "cpc_scene_tests.svh"
+  `include "cpc_bus_tests.svh"
   `include "imf_cpc_tb_cov.svh"
   `include "cpc_cov_tests.svh"
 
@@ -177,6 +178,7 @@ module imf_cpc_tb;
     #0.5 reset_dut(4);
     cpc_test(test_name, found);
     if (!found) scene_test(test_name, found);
+    if (!found) bus_test(test_name, found);
     if (!found) cov_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();

@@ -138,6 +138,7 @@ module imf_ifm_tb;
   `include "ifm_tests.svh"
   `include "ifm_scene_tests.svh"
   `include "ifm_review_tests.svh"
+  `include "ifm_bus_tests.svh"
   `include "imf_ifm_tb_cov.svh"
   `include "ifm_cov_tests.svh"
 
@@ -206,6 +207,7 @@ module imf_ifm_tb;
     ifm_test(test_name, found);
     if (!found) scene_test(test_name, found);
     if (!found) review_test(test_name, found);
+    if (!found) bus_test(test_name, found);
     if (!found) cov_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();

@@ -10,6 +10,9 @@ function automatic void bus_idle();
   pprot = '0;
 endfunction
 
+// Write data of the next read, one word per clock from its setup clock, the last held
+logic [IfmDataW-1:0] apb_read_pwdata[$];
+
 // Run one transfer and compare the response with the model
 task automatic apb_access(input bit write, input logic [IfmAddrW-1:0] addr,
                           input logic [IfmDataW-1:0] wdata, input logic [3:0] strb,
@@ -26,7 +29,8 @@ task automatic apb_access(input bit write, input logic [IfmAddrW-1:0] addr,
   penable = 1'b0;
   pwrite = write;
   paddr = addr;
-  pwdata = write ? wdata : rnd();
+  if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
+  else pwdata = write ? wdata : rnd();
   pstrb = write ? strb : 4'h0;
   pprot = 3'(rnd());
   setup = edge_count + 1;
@@ -34,12 +38,15 @@ task automatic apb_access(input bit write, input logic [IfmAddrW-1:0] addr,
   // Enter the access phase and wait for PREADY
   @(negedge clk);
   penable = 1'b1;
+  if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
   waits = 0;
   while (rst_n) begin
     @(negedge clk);
     waits++;
     if (pready === 1'b1 || waits > ApbTimeout) break;
+    if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
   end
+  apb_read_pwdata.delete();
   seen_rdata = prdata;
   seen_err = pslverr;
   if (!rst_n || waits > ApbTimeout) begin

@@ -429,6 +429,7 @@ module imf_tb;
   `include "imf_tb_cal.svh"
   `include "imf_tb_cov.svh"
   `include "main_tests.svh"
+  `include "bus_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
   `include "plant_tests.svh"
@@ -482,6 +483,7 @@ module imf_tb;
 
     reset_dut(8);
     main_test_dispatch(test_name, found);
+    if (!found) bus_test_dispatch(test_name, found);
 `ifndef IMF_TB_NO_CAL
     if (!found) cal_test_dispatch(test_name, found);
     if (!found) plant_test_dispatch(test_name, found);

@@ -8,6 +8,9 @@ endfunction
 // Access clocks of the latest transfer
 int unsigned apb_last_clocks = 2;
 
+// Write data of the next read, one word per clock from its setup clock, the last held
+logic [ApbDataW-1:0] apb_read_pwdata[$];
+
 // Run one transfer and compare its response with the model
 task automatic apb_transfer(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [ApbDataW-1:0] wdata, input logic [3:0] strb,
@@ -25,7 +28,8 @@ task automatic apb_transfer(input bit write, input logic [ApbAddrW-1:0] addr,
   penable = 1'b0;
   pwrite = write;
   paddr = addr;
-  pwdata = write ? wdata : rnd();
+  if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
+  else pwdata = write ? wdata : rnd();
   pstrb = write ? strb : 4'h0;
   pprot = 3'(rnd());
   table_access = is_table_addr(addr, write);
@@ -33,6 +37,7 @@ task automatic apb_transfer(input bit write, input logic [ApbAddrW-1:0] addr,
   // Enter the access phase and wait for PREADY
   @(negedge clk);
   penable = 1'b1;
+  if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
   if (rst_n && pready === 1'b1) tb_error($sformatf("apb 0x%0h: no wait state", addr));
   waits = 0;
   while (1) begin
@@ -48,7 +53,9 @@ task automatic apb_transfer(input bit write, input logic [ApbAddrW-1:0] addr,
       apb_aborted = 1'b1;
       break;
     end
+    if (!write && apb_read_pwdata.size() != 0) pwdata = apb_read_pwdata.pop_front();
   end
+  apb_read_pwdata.delete();
 
   if (apb_aborted) begin
     psel = 1'b0;
