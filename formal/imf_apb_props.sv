@@ -66,10 +66,12 @@ module imf_apb_props
   // Constrain the requester
   EnableWithSelect_M :
   assume property (@(posedge clk_i) !rst_ni || !penable_i || psel_i);
+  // Compare the write data of writes only, as a read carries none. A read
+  // drives its strobes low, and they stay compared.
   StableIntoAccess_M :
   assume property (@(posedge clk_i)
       !rst_ni || !(setup_q || hold_q) || (psel_i && penable_i && pwrite_i == pwrite_q && paddr_i == paddr_q &&
-                  pwdata_i == pwdata_q && pstrb_i == pstrb_q));
+                  (!pwrite_q || pwdata_i == pwdata_q) && pstrb_i == pstrb_q));
   AccessAfterSetup_M :
   assume property (@(posedge clk_i) !rst_ni || !(psel_i && penable_i) || setup_q || hold_q);
   EnableDropsAfterReady_M :

@@ -109,10 +109,12 @@ module imf_commit_props
   // Keep the APB requester rules and apply only a pending commit
   CommitEnableWithSelect_M :
   assume property (@(posedge clk_i) !rst_ni || !penable_i || psel_i);
+  // Compare the write data of writes only, as a read carries none. A read
+  // drives its strobes low, and they stay compared.
   CommitStableIntoAccess_M :
   assume property (@(posedge clk_i)
       !rst_ni || !(setup_q || hold_q) || (psel_i && penable_i && pwrite_i == pwrite_q &&
-                  paddr_i == paddr_q && pwdata_i == pwdata_q && pstrb_i == pstrb_q));
+                  paddr_i == paddr_q && (!pwrite_q || pwdata_i == pwdata_q) && pstrb_i == pstrb_q));
   CommitEnableDrops_M :
   assume property (@(posedge clk_i) !rst_ni || !done_q || !penable_i);
   CommitApplyPending_M :

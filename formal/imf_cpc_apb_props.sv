@@ -94,10 +94,12 @@ module imf_cpc_apb_props
   // Constrain the requester
   CpcEnableWithSelect_M :
   assume property (@(posedge clk_i) !rst_ni || !penable_i || psel_i);
+  // Compare the write data of writes only, as a read carries none. A read
+  // drives its strobes low, and they stay compared.
   CpcStableIntoAccess_M :
   assume property (@(posedge clk_i)
       !rst_ni || !(setup_q || hold_q) || (psel_i && penable_i && pwrite_i == pwrite_q &&
-                                          paddr_i == paddr_q && pwdata_i == pwdata_q &&
+                                          paddr_i == paddr_q && (!pwrite_q || pwdata_i == pwdata_q) &&
                                           pstrb_i == pstrb_q));
   CpcAccessAfterSetup_M :
   assume property (@(posedge clk_i) !rst_ni || !access || setup_q || hold_q);

@@ -80,10 +80,12 @@ module imf_ifm_apb_props
   // Constrain the requester
   IfmEnableWithSelect_M :
   assume property (@(posedge clk_i) !rst_ni || !penable_i || psel_i);
+  // Compare the write data of writes only, as a read carries none. A read
+  // drives its strobes low, and they stay compared.
   IfmStableIntoAccess_M :
   assume property (@(posedge clk_i)
       !rst_ni || !(setup_q || hold_q) || (psel_i && penable_i && pwrite_i == pwrite_q &&
-                                          paddr_i == paddr_q && pwdata_i == pwdata_q &&
+                                          paddr_i == paddr_q && (!pwrite_q || pwdata_i == pwdata_q) &&
                                           pstrb_i == pstrb_q));
   IfmAccessAfterSetup_M :
   assume property (@(posedge clk_i) !rst_ni || !(psel_i && penable_i) || setup_q || hold_q);
