@@ -145,10 +145,15 @@ Together these say that the configuration that runs after an apply is the
 one that was written before the commit, and that it arrives in one clock.
 
 Assumed: the APB requester keeps ``penable_i`` only with ``psel_i``, holds
-address, direction, data and strobes from the setup clock until
-``pready_o`` and drops ``penable_i`` after it, and the sequencer raises
-``commit_apply_i`` only while the commit is pending (``ApplyWhilePending_A``
-in the unit checks that in simulation). The fetch port is free.
+address, direction and strobes from the setup clock until ``pready_o``, holds
+the data too in a write, and drops ``penable_i`` after ``pready_o``. The
+sequencer raises ``commit_apply_i`` only while the commit is pending
+(``ApplyWhilePending_A`` in the unit checks that in simulation). The fetch
+port is free. A read leaves ``pwdata_i`` free on every clock, because a read
+transfer carries no write data (AMBA APB Protocol Specification, "Read
+transfers"). Its strobes stay in the held set, since a read drives them low
+(AMBA APB Protocol Specification, "Write strobes"). ``imf_regs_apb`` makes
+the same assumption.
 
 Table fetch
 -----------
@@ -719,7 +724,8 @@ from ``rw_q`` and ``flags_q`` of the unit.
 
 Assumed, as in the chirp controller's proof: the requester raises
 ``penable_i`` only with ``psel_i``, holds the transfer from the setup clock
-to ``pready_o`` and drops ``penable_i`` after it. The status, flag events,
+to ``pready_o``, with ``pwdata_i`` held in writes only, and drops
+``penable_i`` after it. The status, flag events,
 figures and reference levels are free.
 
 Broken copies of the interference block
@@ -959,7 +965,8 @@ proofs. A register access has one wait state and a table access (from
      - no ready or error while reset is held
 
 Assumed: the requester raises ``penable_i`` only with ``psel_i``, holds the
-transfer from the setup clock to ``pready_o`` and drops ``penable_i`` after
+transfer from the setup clock to ``pready_o``, with ``pwdata_i`` held in
+writes only as in the chirp controller's proof, and drops ``penable_i`` after
 it. Status, events, results and the phase RAM data are free.
 
 Broken copies of the engine

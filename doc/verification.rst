@@ -346,6 +346,38 @@ model.
        unless it wrote a select, changed the codes and took a sample. Without
        the plusarg a seed draws the same stimulus as before.
 
+APB reads
+~~~~~~~~~
+
+``dv/tests/bus.list`` holds reads whose ``pwdata_i`` changes after the setup
+clock. A read transfer carries no write data (AMBA APB Protocol
+Specification, "Read transfers"), so the read data must not depend on it. A
+test puts the words into ``apb_read_pwdata``, and the driver takes one per
+clock from the setup clock and keeps the last. The strobes stay low in every
+read, as APB4 requires. Each read is compared with the model and with the
+value that the register map gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``read_pwdata``
+     - ``ID`` read with 0x12345678 in the setup clock and 0x9ABCDEF0 in the
+       access phase, then eight rounds with random words: ``ID``,
+       ``CAL_CONV_THR`` after a write with reserved bits set, word 0 of a
+       random chirp entry after the whole entry was written, and a word of
+       predistortion bank 1, the shadow bank after reset, read back
+       sign-extended. The table reads take wait states, through which the
+       access word is held. Two seeds.
+   * - ``read_pwdata_waits``
+     - The same reads with a new word on every clock of the access phase.
+       Listed ``xfail``: the register file's own assertion ``ApbStable_A``
+       requires ``pwdata_i`` and ``pstrb_i`` stable through the wait states
+       of reads as well, and fires. ``doc/known_issues.rst`` gives the
+       details.
+
 Known issues
 ------------
 
@@ -1392,6 +1424,14 @@ random state.
      - prints the measured take-to-output delay (32 clocks for a one-set
        window, 536 for sets that leave by the take 64 sets later)
 
+``dv/ifm/bus.list`` holds ``read_pwdata``, reads of ``ID``, ``CLIP`` and
+``MAX_MASKED`` whose ``pwdata_i`` changes from the setup clock to the access
+phase, in every other read once more at the completing clock, with the
+strobes low. The two written registers are written with reserved bits set
+first. Each read is compared with the model and with the register map. The
+first read of ``ID`` uses 0x12345678 and 0x9ABCDEF0. Seed 2 starts from
+random state.
+
 Radar scene and interference figures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1787,6 +1827,15 @@ Tests
    * - ``random``, ``random_init``
      - random settings and beats on several seeds, and starts from random
        state
+
+``dv/cpc/bus.list`` holds ``read_pwdata``, reads of ``ID``, ``FREQ`` and
+``REF`` words whose ``pwdata_i`` changes from the setup clock to the access
+phase, with the strobes low. Every ``REF`` word is read twice, once with the
+access word held through the three wait states and once with a new word on
+every clock. ``FREQ`` and the ``REF`` word are written first, the ``REF``
+word with reserved bits set. Each read is compared with the model and with
+the register map. The first read of ``ID`` uses 0x12345678 and 0x9ABCDEF0.
+Seed 2 starts from random state.
 
 Coverage of the cascade calibration engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
