@@ -30,15 +30,6 @@ Tests kept while they fail
        assertion ``ReadDataInTime`` fires and the written words are wrong, as
        expected for a request outside the interface. It stays in the list as
        a failing run because it was written as a test of the engine.
-   * - ``read_pwdata_waits`` (``dv/tests/bus.list``)
-     - A read whose ``pwdata_i`` changes on every clock of its access phase
-       returns the right data, but the register file's assertion
-       ``ApbStable_A`` in ``rtl/imf_regs.sv`` fires at each wait state. It
-       requires ``pwdata_i`` and ``pstrb_i`` stable from one wait-state clock
-       to the next in reads as well, where APB4 leaves the write data free
-       (AMBA APB Protocol Specification, "Read transfers"). The assertion
-       should compare ``pwdata_i`` in writes only, as the property modules
-       in ``formal/`` now do. The RTL was not changed here.
 
 Targets and checks
 ------------------

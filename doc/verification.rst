@@ -372,11 +372,8 @@ value that the register map gives.
        sign-extended. The table reads take wait states, through which the
        access word is held. Two seeds.
    * - ``read_pwdata_waits``
-     - The same reads with a new word on every clock of the access phase.
-       Listed ``xfail``: the register file's own assertion ``ApbStable_A``
-       requires ``pwdata_i`` and ``pstrb_i`` stable through the wait states
-       of reads as well, and fires. ``doc/known_issues.rst`` gives the
-       details.
+     - The same reads with a new word on every clock of the access phase,
+       through the wait states of the table reads.
 
 Known issues
 ------------

@@ -663,7 +663,7 @@ module imf_regs
   `IMF_ASSERT(ApbWaitState_A, psel_i && !penable_i |=> !pready_o)
   `IMF_ASSERT(ApbErrWithReady_A, pslverr_o |-> pready_o)
   `IMF_ASSERT(ApbStable_A, access && !pready_o |=> access && $stable(paddr_i) && $stable(pwrite_i)
-                           && $stable(pwdata_i) && $stable(pstrb_i))
+                           && (!pwrite_i || $stable(pwdata_i)) && $stable(pstrb_i))
   `IMF_ASSERT(ApbSetupFirst_A, access |-> $past(psel_i) && addr == {paddr_i[ApbAddrW-1:2], 2'b00})
   `IMF_ASSERT(ApbReadDataZero_A, !(pready_o && !pwrite_i) |-> prdata_o == '0)
   `IMF_ASSERT_KNOWN(ApbReadyKnown_A, pready_o)
