@@ -17,7 +17,9 @@ EQCHECK_NETLIST := $(EQCHECK_DIR)/in/$(TOP).v
 EQCHECK_CLOCKS := clk_i
 # Name the reset, without which the whole design ends with no answer
 EQCHECK_RESET := rst_ni: 0
-EQCHECK_RESET_CYCLES := 2
+# The engine clears its crossing outputs from a synchronizer of its reset,
+# which takes five edges in reset, the shortest reset the blocks allow
+EQCHECK_RESET_CYCLES := 5
 EQCHECK_WALL ?= 3600
 EQCHECK_THREADS ?= $(BUILD_THREADS)
 
