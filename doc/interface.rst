@@ -867,9 +867,9 @@ Concurrent requests
      - commit applied first, then armed
    * - a unit setting a flag and a bus write clearing it in one clock
      - the flag stays set
-   * - the end of the last counted frame clearing ``arm`` and a write or
-       commit apply setting it, in one clock
-     - ``arm`` is set
+   * - the end of the last counted frame clearing ``arm``, and a write or
+       commit apply setting it at the first edge of the next output cycle
+     - ``arm`` is set, and ``FRAME_COUNT`` counts again from that write
    * - ``arm`` cleared while a frame runs
      - the frame finishes, no further frame starts
    * - ``CTRL.commit`` written while a commit is pending
