@@ -149,12 +149,35 @@ two PFD cycles late, so that each event is judged by busy as it stood in its
 own cycle P. A sync while busy pulses ``flag_sync_o``, also when ``arm_i`` has
 been cleared during the frame.
 
-``FRAME_COUNT`` is counted from the moment ``arm_i`` is set. When the frame
-that reaches the count ends in the output timeline, ``arm_clear_o`` pulses for
-one clock. In the clock after a commit is applied, the sequencer compares the
-new count with the frames started under the current arm. If the count is
-reached while a frame is busy in the output timeline, that frame becomes the
-last.
+``FRAME_COUNT`` is counted from the moment ``arm_i`` is set. In the clock after
+a commit is applied, the sequencer compares the new count with the frames
+started under the current arm. If the count is reached while a frame is busy
+in the output timeline, that frame becomes the last.
+
+The last frame's clear is sent early, so that every event seen from the first
+edge of the next output cycle on already finds ``arm_i`` clear. With E the PFD
+edge that follows the frame's last output cycle, the clear runs as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Action
+   * - E - 2, the second edge of the last output cycle
+     - ``arm_clear_o`` is registered from ``out_rec_i.frame_end`` and the
+       one-clock delay of the strobe, so no path starts at ``pfd_stb_i``
+   * - E - 1
+     - ``imf_regs_ctrl`` clears ``arm``, and the sequencer restarts its count
+   * - E
+     - ``arm_i`` reads clear, for a trigger seen at E and for a pin edge
+       sampled at E alike
+
+``imf_regs_ctrl`` takes a ``CTRL`` write in the clock before the edge at which
+it completes. A write that completes at E therefore meets the clear in one
+clock and wins, so a write that sets ``arm`` again keeps it set and starts a
+new count. The sequencer restarts the count at every clear, because after
+such a write ``arm_i`` never reads low. A write that completes at E - 1 or earlier finds ``arm``
+still set, changes nothing, and is followed by the clear.
 
 Commit sequence
 ---------------
@@ -170,6 +193,12 @@ units before the profiles change under them. The sequence is:
 #. Raise ``commit_apply_o`` for one clock. In the same clock the commit buffer
    replaces the prefetched entry, and the preparation pipeline restarts. From
    the next clock, ``prof_i`` and ``frame_cfg_i`` carry the new configuration.
+
+The apply also waits while ``out_rec_i.frame_end`` is set, which delays it by at
+most three clocks. A commit that lowers the count is compared one clock after
+its apply, and the arm clear is decided at edge E - 2, so an apply at E - 2
+or E - 1 would come too late to make the running frame the last. Held past E,
+the commit counts as applied between frames and the next frame is the last.
 
 A sync that is detected while the shadow fetch runs, or in the clock in which
 the apply would be raised, withholds the apply. The frame starts on the old

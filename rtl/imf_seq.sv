@@ -303,10 +303,11 @@ module imf_seq
 
   // Count frames per arm
   // A frame whose event was seen before a disarm does not count. The count
-  // steps in the clock after the frame start, which keeps its incrementer off
-  // the path from the strobe. A commit that lowers the count to the frames
-  // already run makes the running frame the last, so the count is compared
-  // again in the clock after the apply.
+  // steps in the clock after the frame start, off the path from the strobe. A
+  // commit that lowers the count to the frames already run makes the running
+  // frame the last. The clear leaves at the second edge of the last output
+  // cycle, so that arm reads clear from the next PFD edge on. A write that
+  // completes at that edge sets arm again, so the clear restarts the count.
   assign frames_next = frames_q + LoopW'(1);
   assign count_lowered = apply_q && out_busy_q && (frame_cfg_i.count != '0)
                          && (frames_q >= frame_cfg_i.count);
@@ -321,18 +322,17 @@ module imf_seq
     end else begin
       apply_q         <= apply;
       counted_start_q <= accept && counted_q[EventW-1];
-      arm_clear_q     <= out_end_seen && (last_of_count_q || count_lowered) && arm_i;
-      if (!arm_i) begin
+      if (!arm_i || arm_clear_q) begin
         frames_q        <= '0;
         last_of_count_q <= 1'b0;
       end else if (counted_start_q) begin
         frames_q        <= frames_next;
         last_of_count_q <= (frame_cfg_i.count != '0) && (frames_next >= frame_cfg_i.count);
-      end else if (out_end_seen) begin
-        last_of_count_q <= 1'b0;
       end else if (count_lowered) begin
         last_of_count_q <= 1'b1;
       end
+      arm_clear_q <= out_rec_i.frame_end && stb_prev_q && arm_i
+                     && (last_of_count_q || count_lowered);
     end
   end
 
@@ -579,8 +579,10 @@ module imf_seq
 
   // Apply the commit unless a sync got in first
   // The apply is withheld in the clock a sync is detected, so that a sync
-  // and an apply in one clock start the frame on the old configuration.
-  assign apply = (commit_state_q == CommitApply) && !sync_hit;
+  // and an apply in one clock start the frame on the old configuration. It
+  // also waits out the last output cycle of a frame, where it would come too
+  // late for the arm clear of a count it lowers.
+  assign apply = (commit_state_q == CommitApply) && !sync_hit && !out_rec_i.frame_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,7 +615,11 @@ module imf_seq
           end
         end
         CommitApply: begin
-          commit_state_q <= apply ? CommitHold : CommitIdle;
+          if (apply) begin
+            commit_state_q <= CommitHold;
+          end else if (sync_hit) begin
+            commit_state_q <= CommitIdle;
+          end
         end
         CommitHold: begin
           if (!commit_pending_i) begin
