@@ -134,6 +134,15 @@ P + 3 for every slot and both sources, and the first record of the frame is
 loaded there. The first chirp start leaves the event unit at output cycle
 P + 3 + ``LeadD`` = P + 12.
 
+The delayed strobe resets to 0, so every clock edge before the first PFD edge
+after a reset counts as the last edge of a cycle. A pin edge sampled there
+belongs to the cycle before lead cycle 0 and reaches the decision at the third
+PFD edge after the reset. A simulation check follows every event to the
+decision. It numbers the PFD edges from each reset, places the sampling clock
+in the cycle of the latest edge at or before it, or in the cycle before the
+first edge, and stops the run when three edges later the decision does
+not see the event, or sees one it does not expect.
+
 Beside each event the age register keeps ``arm_i`` as it stood when the event
 was sampled. For the pin that is ``arm_i`` delayed by the two sync stages, for
 a trigger it is ``arm_i`` in the clock of the pulse, which already carries a

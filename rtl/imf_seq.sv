@@ -707,8 +707,11 @@ module imf_seq
 
 `ifndef SYNTHESIS
   // Check the hold spacing and the sync latency
+  // PFD edges are numbered from 1 after each reset, and a clock before the
+  // first of them belongs to the cycle of edge 0, as the slot logic sees it.
   int unsigned     since_chirp;
   longint unsigned clock_count;
+  longint unsigned edge_count;
   longint unsigned pfd_edges   [$];
   longint unsigned sync_expect [$];
 
@@ -716,13 +719,18 @@ module imf_seq
     if (!rst_ni) begin
       since_chirp <= 0;
       clock_count <= 0;
+      edge_count  <= 0;
       pfd_edges.delete();
       sync_expect.delete();
     end else begin
       longint unsigned now;
-      now = clock_count + 1;
+      longint unsigned edge_now;
+      now      = clock_count + 1;
+      edge_now = edge_count;
       clock_count <= now;
       if (pfd_stb_i) begin
+        edge_now = edge_count + 1;
+        edge_count <= edge_now;
         pfd_edges.push_back(now);
         if (pfd_edges.size() > 4) begin
           void'(pfd_edges.pop_front());
@@ -740,11 +748,11 @@ module imf_seq
         end
 
         // Check that each event meets the start edge of its own cycle
-        if (sync_due != (sync_expect.size() != 0 && sync_expect[0] == now)) begin
+        if (sync_due != (sync_expect.size() != 0 && sync_expect[0] == edge_now)) begin
           $error("%m: sync event does not reach the frame start edge %0d PFD cycles after it",
                  EventW);
         end
-        while (sync_expect.size() != 0 && sync_expect[0] <= now) begin
+        while (sync_expect.size() != 0 && sync_expect[0] <= edge_now) begin
           void'(sync_expect.pop_front());
         end
       end
@@ -752,16 +760,16 @@ module imf_seq
       // Find the PFD edge of the cycle that sampled the event
       if (event_seen) begin
         longint unsigned sample_clock;
-        longint unsigned cycle_edge;
+        longint unsigned due_edge;
         sample_clock = sync_src_i ? now : now - longint'(SyncStages);
-        cycle_edge   = 0;
+        due_edge     = edge_now + longint'(EventW);
         foreach (pfd_edges[i]) begin
-          if (pfd_edges[i] <= sample_clock) begin
-            cycle_edge = pfd_edges[i];
+          if (pfd_edges[i] > sample_clock) begin
+            due_edge = due_edge - 1;
           end
         end
-        if (sync_expect.size() == 0 || sync_expect[$] != cycle_edge + ClocksPerPfd * EventW) begin
-          sync_expect.push_back(cycle_edge + ClocksPerPfd * EventW);
+        if (sync_expect.size() == 0 || sync_expect[$] != due_edge) begin
+          sync_expect.push_back(due_edge);
         end
       end
     end
