@@ -96,7 +96,11 @@ both are predicted at every clock.
 
 Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
 that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
-``arm`` clears when the last counted frame ends in the output timeline. A sync
+``arm`` clears when the last counted frame ends in the output timeline. The
+model clears it when it steps the first cycle after that end, before it takes
+the sync events and bus writes of that PFD edge. An event at that edge or
+later therefore finds ``arm`` clear, and a write that sets ``arm`` at that edge
+starts a new count. A sync
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
 not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
 after that end, and so does an idle commit written less than 4 cycles after
@@ -346,6 +350,55 @@ model.
        unless it wrote a select, changed the codes and took a sample. Without
        the plusarg a seed draws the same stimulus as before.
 
+Sync events at frame and reset boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/sync.list`` holds the tests of events at the end of the last
+counted frame and of ``sync_i`` held high across the reset release. Every
+case of the first three starts from a reset and a commit of one entry of the
+shortest chirp (136 PFD cycles) with one loop. A first event in cycle P then
+gives its first chirp start in cycle P + 12 and ends its last return with
+cycle P + 147. Besides the scoreboards, each case reads ``FRAME_CTR``,
+``CTRL`` and ``FLAGS`` and compares them, the first chirp start and the count
+of ``frame_start_o`` strobes with values that the test counts itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``sync_after_last_frame``
+     - FRAME_COUNT 1 with the pin source. A second rising edge of ``sync_i``
+       first seen at the last clock of cycle P + 147 sets the
+       sync-during-frame flag and starts nothing. One first seen at each of
+       the three clocks of cycle P + 148 starts no frame and sets no flag.
+       ``FRAME_CTR`` reads 1 and ``arm`` reads 0 afterwards.
+   * - ``trigger_after_last_frame``
+     - FRAME_COUNT 2 with the trigger source, two frames by trigger writes,
+       then a ``CTRL`` write that completes at each of the three clocks of
+       cycle P + 148 of the second frame. With trigger alone (0xA) nothing
+       starts and no flag is set. With ``arm`` and trigger (0xB) the write
+       sets ``arm`` and starts a new count of two, so the frame runs in
+       cycle P + 160, ``arm`` still reads 1 after it, and it clears after one
+       more triggered frame.
+   * - ``count_lowered_after_last_frame``
+     - FRAME_COUNT 0, then n frames (n = 1, 2, 3) and a commit of FRAME_COUNT
+       n written with ``arm`` set in the n-th frame while it runs in the lead
+       timeline. That frame is the last. A sync first seen at clock n - 1 of
+       cycle P + 148 starts nothing and sets no flag, and ``arm`` reads 0.
+   * - ``sync_high_reset_release``
+     - ``sync_i`` high during reset and for 20 clocks after the release, with
+       the release placed so that the first clock after it is each of the
+       three clocks of a PFD cycle. Nothing starts, no flag is set and
+       ``FRAME_CTR`` reads 0, and the design's own checks must stay silent.
+       The three releases are repeated with a write of ``commit`` and ``arm``
+       that completes at the third clock after the release. ``arm`` then
+       reads 1 while nothing starts, and a later rising edge starts a frame on
+       time. Entry 0 of both chirp and both phase-code tables is written
+       before each reset, so that the fetch of that early commit reads known
+       words in four-state simulation.
+
 Known issues
 ------------
 
@@ -354,6 +407,35 @@ became a table-like 12-clock bound in the specification, the timed register
 writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
+
+The four tests of ``sync.list`` are listed as known issues. They fail on the
+design as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``sync_after_last_frame``
+     - A sync first seen at the first or second clock of cycle P + 148 starts
+       a frame with its first chirp start in cycle P + 160
+       (``chirp_start_o cycle 199: seen 1 expected 0``), and ``FRAME_CTR``
+       reads 2. At the third clock the sync is ignored.
+   * - ``trigger_after_last_frame``
+     - After a 0xB write at any clock of cycle P + 148, ``arm`` reads 0 once
+       the new frame has ended (``CTRL.arm reads 0, expected 1``), so the
+       write started no new count. The 0xA writes pass.
+   * - ``count_lowered_after_last_frame``
+     - With FRAME_COUNT lowered to 1 and to 2, a sync at the first and
+       second clock of cycle P + 148 starts a frame in cycle P + 160. With
+       FRAME_COUNT 3 and the sync at the third clock, nothing starts.
+   * - ``sync_high_reset_release``
+     - When the first PFD edge is the second clock after the release, the
+       design's check ``sync event does not reach the frame start edge 3 PFD
+       cycles after it`` fails, with and without the early ``arm``. The run
+       goes on and ends with a nonzero exit. The other two releases are clean
+       and no frame starts in any case.
 
 What the bench does not check
 -----------------------------
@@ -374,8 +456,8 @@ like an idle commit, which is the bench's reading. The test polls CTRL every
 4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
 commit that lowers ``FRAME_COUNT`` to or below the frames already run is
 stimulated by ``commit_count_lower`` and by the random regression. A write that sets
-``arm`` in the clock in which the last counted frame clears it is not
-stimulated. ``arm_apply`` relies on the apply clock of the first
+``arm`` in the clock in which the last counted frame clears it is stimulated
+only by ``trigger_after_last_frame``, together with a trigger. ``arm_apply`` relies on the apply clock of the first
 commit being the same in every run after reset, which it measures but does not
 prove.
 
