@@ -408,34 +408,36 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-The four tests of ``sync.list`` are listed as known issues. They fail on the
-design as follows.
+No test of ``sync.list`` is listed as a known issue either. Its tests found
+two faults of the design, which are now fixed. Before the fix they failed as
+follows.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Test
-     - Failure
+     - Failure before the fix
    * - ``sync_after_last_frame``
-     - A sync first seen at the first or second clock of cycle P + 148 starts
-       a frame with its first chirp start in cycle P + 160
+     - A sync first seen at the first or second clock of cycle P + 148
+       started a frame with its first chirp start in cycle P + 160
        (``chirp_start_o cycle 199: seen 1 expected 0``), and ``FRAME_CTR``
-       reads 2. At the third clock the sync is ignored.
+       read 2. At the third clock the sync was ignored.
    * - ``trigger_after_last_frame``
-     - After a 0xB write at any clock of cycle P + 148, ``arm`` reads 0 once
-       the new frame has ended (``CTRL.arm reads 0, expected 1``), so the
-       write started no new count. The 0xA writes pass.
+     - After a 0xB write at any clock of cycle P + 148, ``arm`` read 0 once
+       the new frame had ended (``CTRL.arm reads 0, expected 1``), so the
+       write started no new count. The 0xA writes passed.
    * - ``count_lowered_after_last_frame``
      - With FRAME_COUNT lowered to 1 and to 2, a sync at the first and
-       second clock of cycle P + 148 starts a frame in cycle P + 160. With
-       FRAME_COUNT 3 and the sync at the third clock, nothing starts.
+       second clock of cycle P + 148 started a frame in cycle P + 160. With
+       FRAME_COUNT 3 and the sync at the third clock, nothing started.
    * - ``sync_high_reset_release``
-     - When the first PFD edge is the second clock after the release, the
+     - When the first PFD edge was the second clock after the release, the
        design's check ``sync event does not reach the frame start edge 3 PFD
-       cycles after it`` fails, with and without the early ``arm``. The run
-       goes on and ends with a nonzero exit. The other two releases are clean
-       and no frame starts in any case.
+       cycles after it`` failed, with and without the early ``arm``. The run
+       went on and ended with a nonzero exit. The other two releases were
+       clean, and stayed clean in a run without the early ``arm`` that held
+       reset from 1 to 12 clocks. No frame started in any case.
 
 What the bench does not check
 -----------------------------

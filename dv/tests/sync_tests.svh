@@ -13,7 +13,7 @@ endtask
 
 // One chirp of the shortest profile per frame
 localparam int unsigned SyncChirpCycles = MinIdle + MinRamp + MinReturn;
-localparam logic [31:0] SyncCtrlArm = 32'h1;
+localparam logic [31:0] SyncCtrlArmSource = 32'h3;
 localparam logic [31:0] SyncCtrlTrigger = 32'hA;
 localparam logic [31:0] SyncCtrlArmTrigger = 32'hB;
 localparam logic [31:0] SyncCtrlArmCommit = 32'h5;
@@ -178,7 +178,7 @@ task automatic sync_trigger_case(int unsigned edge_in_cycle, bit with_arm);
   longint target;
   string what;
   sync_fresh_start(2);
-  apb_write(RegCtrl, 32'h3);
+  apb_write(RegCtrl, SyncCtrlArmSource);
 
   // Run the two counted frames
   sync_trigger(first_cycle);
