@@ -757,7 +757,7 @@ module imf_seq
         end
       end
 
-      // Find the PFD edge of the cycle that sampled the event
+      // Number the edge at which the event is due
       if (event_seen) begin
         longint unsigned sample_clock;
         longint unsigned due_edge;
