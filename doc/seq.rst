@@ -140,8 +140,8 @@ belongs to the cycle before lead cycle 0 and reaches the decision at the third
 PFD edge after the reset. A simulation check follows every event to the
 decision. It numbers the PFD edges from each reset, places the sampling clock
 in the cycle of the latest edge at or before it, or in the cycle before the
-first edge, and stops the run when three edges later the decision does
-not see the event, or sees one it does not expect.
+first edge, and stops the run when three edges later the decision does not
+see the event, or sees one it does not expect.
 
 Beside each event the age register keeps ``arm_i`` as it stood when the event
 was sampled. For the pin that is ``arm_i`` delayed by the two sync stages, for
@@ -185,8 +185,8 @@ edge that follows the frame's last output cycle, the clear runs as follows:
 it completes. A write that completes at E therefore meets the clear in one
 clock and wins, so a write that sets ``arm`` again keeps it set and starts a
 new count. The sequencer restarts the count at every clear, because after
-such a write ``arm_i`` never reads low. A write that completes at E - 1 or earlier finds ``arm``
-still set, changes nothing, and is followed by the clear.
+such a write ``arm_i`` never reads low. A write that completes at E - 1 or
+earlier finds ``arm`` still set, changes nothing, and is followed by the clear.
 
 Commit sequence
 ---------------
@@ -206,8 +206,9 @@ units before the profiles change under them. The sequence is:
 The apply also waits while ``out_rec_i.frame_end`` is set, which delays it by at
 most three clocks. A commit that lowers the count is compared one clock after
 its apply, and the arm clear is decided at edge E - 2, so an apply at E - 2
-or E - 1 would come too late to make the running frame the last. Held past E,
-the commit counts as applied between frames and the next frame is the last.
+or E - 1 would come too late to make the running frame the last. Held past
+the end, the commit counts as applied between frames, and the next frame is
+the last.
 
 A sync that is detected while the shadow fetch runs, or in the clock in which
 the apply would be raised, withholds the apply. The frame starts on the old
