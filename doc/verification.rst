@@ -457,11 +457,11 @@ a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
 like an idle commit, which is the bench's reading. The test polls CTRL every
 4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
 commit that lowers ``FRAME_COUNT`` to or below the frames already run is
-stimulated by ``commit_count_lower`` and by the random regression. A write that sets
-``arm`` in the clock in which the last counted frame clears it is stimulated
-only by ``trigger_after_last_frame``, together with a trigger. ``arm_apply`` relies on the apply clock of the first
-commit being the same in every run after reset, which it measures but does not
-prove.
+stimulated by ``commit_count_lower`` and by the random regression. A write
+that sets ``arm`` in the clock in which the last counted frame clears it is
+stimulated only by ``trigger_after_last_frame``, together with a trigger.
+``arm_apply`` relies on the apply clock of the first commit being the same in
+every run after reset, which it measures but does not prove.
 
 No covergroup samples the transmitter select or the phase corrections, so
 ``make coverage`` has no bins for them.
