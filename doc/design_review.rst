@@ -483,9 +483,10 @@ named here as ``make test`` prints them.
        ``frame_start_i`` and the frame's ``rx_frame_i``, leaves the engine
        recording codes the controller did not use
      - high
-     - Every change of ``tx_offset_o`` lands on the clock after
-       ``frame_start_i``. A record-valid bit, cleared by reset and set by
-       ``frame_start_i``, must be set before a run starts
+     - Every change of ``tx_offset_o`` lands at the edge at which the
+       registered ``frame_start_i`` acts, after the controller's sample. A
+       record-valid bit, cleared by reset and set by the frame start, must be
+       set before a run starts
      - ``cpc/clear``, ``cpc/reset_frame_gap``, each followed by acquisition
        checked against the model
    * - C6. A transceiver that is dead for some runs must neither stop the others
