@@ -100,8 +100,9 @@ that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
 not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
 after that end, and so does an idle commit written less than 4 cycles after
-it. Other idle commits apply at once in the model, which is inside the allowed
-6 cycles. A test that has measured the apply clock of the first commit hands
+it. A sync event that a busy frame ignores does not delay that commit. Other
+idle commits apply at once in the model, which is inside the allowed 6
+cycles. A test that has measured the apply clock of the first commit hands
 it to the model, which then predicts every access around it exactly.
 
 Calibration chain
@@ -346,6 +347,48 @@ model.
        unless it wrote a select, changed the codes and took a sample. Without
        the plusarg a seed draws the same stimulus as before.
 
+Commit and sync at the end of a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/commit.list`` holds the tests of a commit that lowers
+``FRAME_COUNT`` and of sync events near the end of the last counted frame. Each
+case starts from reset and runs one or two frames of two chirps on random
+profiles. In these tests L is the last lead cycle of the last frame, so its
+last output cycle is L + 9. The test computes L from the lengths it wrote and
+fails if the model ends the frame elsewhere. Besides the scoreboards, each case
+checks the pins and registers against values that the test derives from its
+own configuration:
+
+* a CTRL read completing at edge 2 of L + 9 shows ``arm`` 1 and ``commit``
+  0, and one completing at edge 0 of L + 11 shows ``arm`` 0. Read data two
+  edges old, as the specification gives it for ``PD_STATUS``, then still shows
+  the state after edge 0 of L + 9 and after the output end,
+* the sync-during-frame flag is set exactly when a sync came in the frame's
+  tail,
+* FRAME_CTR and the number of ``frame_start_o`` pulses equal the frames run,
+  and no ``chirp_start_o`` follows the output end,
+* STATUS reads disarmed at the end, and FLAGS equal the model's.
+
+Each test prints every case with what it saw, and the cases that failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``commit_lowered_sync_tail``
+     - ``FRAME_COUNT`` 3 lowered to 1 in the first frame, and 0 lowered to 2
+       in the second, by a CTRL write of ``commit`` and ``arm`` 20 cycles
+       after the frame's sync. A sync first seen at each of the three edges
+       of each cycle from L to L + 9, and once no tail sync, 62 cases. A
+       later sync in L + 20 must start nothing.
+   * - ``arm_end_sync``
+     - ``FRAME_COUNT`` 1 or 2 set before ``arm``, or lowered in the last frame
+       as above, and a sync first seen at edge 0, 1 or 2 of L + 10, the first
+       output cycle after the frame, 12 cases. The sync must start nothing and
+       set no flag.
+
 Known issues
 ------------
 
@@ -354,6 +397,18 @@ became a table-like 12-clock bound in the specification, the timed register
 writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
+
+Both tests of ``commit.list`` are listed as known issues. On seed 1,
+``commit_lowered_sync_tail`` fails in 18 of 62 cases, those with the tail
+sync in L + 4, L + 5 or L + 6, on every edge and with both counts. With the
+sync in L + 4, ``CTRL.commit`` still reads 1 at edge 2 of L + 9, while the
+model has applied the commit in L + 5. With the sync in L + 5 or L + 6 the
+commit is still pending after the output end, ``arm`` stays set, and the
+later sync starts one more frame than ``FRAME_COUNT`` allows. A sync in the
+other cycles of the tail, or none, passes every check. ``arm_end_sync`` fails
+in 8 of 12 cases. A sync first seen at edge 0 or 1 of L + 10 starts a frame
+in L + 22, with the count set from the start as well as lowered, while one at
+edge 2 starts nothing.
 
 What the bench does not check
 -----------------------------
@@ -368,10 +423,14 @@ in that window, so a frame started by a sync during the fetch of an idle
 commit is not checked. STATUS bits 1 to 3 and 6 and the counters are compared
 only between frames.
 
-The specification gives no upper bound for a commit that waits for the end of
-a frame. ``commit_window`` requires it within 6 PFD cycles of the frame end,
-like an idle commit, which is the bench's reading. The test polls CTRL every
-4 to 5 clocks, so both bounds are checked only at the clocks of those reads. A
+The specification bounds a commit that waits for the end of a frame only
+through ``FRAME_COUNT``. A commit that lowers the count must apply while its
+frame is still busy in the output timeline, which ends 9 cycles after the lead
+end. ``commit_window`` requires it within 6 PFD cycles of the frame end, like
+an idle commit, which is the bench's reading, and
+``commit_lowered_sync_tail`` within 8 cycles. ``commit_window`` polls CTRL
+every 4 to 5 clocks, so both its bounds are checked only at the clocks of
+those reads. A
 commit that lowers ``FRAME_COUNT`` to or below the frames already run is
 stimulated by ``commit_count_lower`` and by the random regression. A write that sets
 ``arm`` in the clock in which the last counted frame clears it is not

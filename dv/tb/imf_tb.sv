@@ -437,6 +437,7 @@ module imf_tb;
   `include "cov_tests.svh"
   `include "mut_tests.svh"
   `include "tx_tests.svh"
+  `include "commit_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -490,6 +491,7 @@ module imf_tb;
     if (!found) cov_test_dispatch(test_name, found);
     if (!found) mut_test_dispatch(test_name, found);
     if (!found) tx_test_dispatch(test_name, found);
+    if (!found) commit_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
