@@ -146,8 +146,10 @@ task automatic commit_tail_case(input int unsigned frames, input bit lower, inpu
   int unsigned late_starts;
   longint first_late;
   string where;
+  string count_word;
   errors_before = tb_errors;
-  where = $sformatf("%0d frames, %s, %s", frames, lower ? "count lowered" : "count set",
+  count_word = lower ? "count lowered" : "count set";
+  where = $sformatf("%0d frames, %s, %s", frames, count_word,
                     (tail < 0) ? "no tail sync" :
                     $sformatf("tail sync at lead end + %0d edge %0d", tail, tail_edge));
 
@@ -267,19 +269,21 @@ endtask
 task automatic commit_test_arm_end_sync();
   int unsigned cases;
   string failures[$];
+  string count_word;
   bit failed;
   set_watchdog(2_000_000);
   cases = 0;
   for (int lower = 0; lower <= 1; lower++)
     for (int frames = 1; frames <= 2; frames++)
       for (int unsigned late_edge = 0; late_edge < ClocksPerPfd; late_edge++) begin
+        count_word = lower ? "lowered" : "set";
         $display("arm end sync: %0d frames, count %s, sync at edge %0d after the output end",
-                 frames, lower ? "lowered" : "set", late_edge);
+                 frames, count_word, late_edge);
         commit_tail_case(frames, lower[0], -1, 0, (LeadD + 1) * ClocksPerPfd + late_edge, failed);
         cases++;
         if (failed)
-          failures.push_back($sformatf("%0d frames, count %s, edge %0d", frames,
-                                       lower ? "lowered" : "set", late_edge));
+          failures.push_back($sformatf("%0d frames, count %s, edge %0d", frames, count_word,
+                                       late_edge));
       end
   $display("arm end sync: %0d of %0d cases failed", failures.size(), cases);
   foreach (failures[i]) $display("  failed: %s", failures[i]);
