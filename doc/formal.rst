@@ -145,10 +145,15 @@ Together these say that the configuration that runs after an apply is the
 one that was written before the commit, and that it arrives in one clock.
 
 Assumed: the APB requester keeps ``penable_i`` only with ``psel_i``, holds
-address, direction, data and strobes from the setup clock until
-``pready_o`` and drops ``penable_i`` after it, and the sequencer raises
-``commit_apply_i`` only while the commit is pending (``ApplyWhilePending_A``
-in the unit checks that in simulation). The fetch port is free.
+address, direction and strobes from the setup clock until ``pready_o``, holds
+the data too in a write, and drops ``penable_i`` after ``pready_o``. The
+sequencer raises ``commit_apply_i`` only while the commit is pending
+(``ApplyWhilePending_A`` in the unit checks that in simulation). The fetch
+port is free. A read leaves ``pwdata_i`` free on every clock, because a read
+transfer carries no write data (AMBA APB Protocol Specification, "Read
+transfers"). Its strobes stay in the held set, since a read drives them low
+(AMBA APB Protocol Specification, "Write strobes"). ``imf_regs_apb`` makes
+the same assumption.
 
 Table fetch
 -----------
@@ -719,7 +724,8 @@ from ``rw_q`` and ``flags_q`` of the unit.
 
 Assumed, as in the chirp controller's proof: the requester raises
 ``penable_i`` only with ``psel_i``, holds the transfer from the setup clock
-to ``pready_o`` and drops ``penable_i`` after it. The status, flag events,
+to ``pready_o``, with ``pwdata_i`` held in writes only, and drops
+``penable_i`` after it. The status, flag events,
 figures and reference levels are free.
 
 Broken copies of the interference block
@@ -819,8 +825,8 @@ starts it in reset.
    * - ``imf_cpc_track``
      - ``imf_cpc_track``
      - full
-     - k-induction of depth 2, unbounded
-     - 3 s
+     - k-induction of depth 4, unbounded
+     - 5 s
    * - ``imf_cpc_apb``
      - ``imf_cpc_regs``
      - full
@@ -828,7 +834,8 @@ starts it in reset.
      - 30 s
 
 The run times are from ``sby`` running each proof alone on a machine of 8
-cores shared with other work. In a full ``make formal`` on the same machine,
+cores shared with other work. ``imf_cpc_track`` was timed alone after its
+change to depth 4, the others before it. In a full ``make formal`` on the same machine,
 beside the engine's simulations, they took 42 s, 10 s, 34 s and 309 s.
 
 The proof front end does not read ``$onehot``, so the single tag bit test in
@@ -906,8 +913,13 @@ the read data are not checked.
 Correction timing
 ~~~~~~~~~~~~~~~~~
 
-``imf_cpc_track_props`` keeps the corrections and ``frame_start_i`` of the
-previous clock.
+The tracking unit takes the frame start from the controller's register as
+``frame_i``, so a frame start acts at an edge with ``frame_i`` high.
+``imf_cpc_track_props`` keeps the corrections and ``frame_i`` of the previous
+clock and ``rst_ni`` of the last three clocks, in flops without reset. The
+properties therefore hold while ``rst_ni`` is low too. They are checked from
+the fourth clock on, once the history is filled, which the property module
+tracks with bits that start at zero.
 
 .. list-table::
    :header-rows: 1
@@ -917,11 +929,22 @@ previous clock.
      - Statement
    * - ``TrackCodesAtFrame_A``, ``TrackPhasesAtFrame_A``
      - ``tx_offset_o`` and ``rx_phase_o`` change only on the clock after an
-       edge with ``frame_start_i`` high
+       edge with ``frame_i`` high and ``rst_ni`` high, or to zero three
+       clocks after ``rst_ni`` was low
    * - ``TrackUpdateAtFrame_A``
-     - ``corr_update_o`` is high only on such a clock
+     - ``corr_update_o`` is high only on the clock after an edge with
+       ``frame_i`` high and ``rst_ni`` high
+   * - ``TrackClearedAfterReset_A``
+     - three clocks after an edge with ``rst_ni`` low, ``tx_offset_o`` and
+       ``rx_phase_o`` are zero and ``corr_update_o`` is low
 
-No input is constrained. Which values the corrections take is not checked.
+The harness starts the unit in reset and constrains no other input, and no
+assumption on the length of a reset is needed. The output registers and the
+reset synchronizer have no reset and start from any value. The proof models
+a reset that falls at an edge, so it does not cover a reset that falls
+inside the setup window of an edge. Which values the corrections take is not
+checked, and neither is the registered frame start in the controller, which
+the controller's unit bench compares with ``frame_start_i``.
 
 APB slave of the engine
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -959,7 +982,8 @@ proofs. A register access has one wait state and a table access (from
      - no ready or error while reset is held
 
 Assumed: the requester raises ``penable_i`` only with ``psel_i``, holds the
-transfer from the setup clock to ``pready_o`` and drops ``penable_i`` after
+transfer from the setup clock to ``pready_o``, with ``pwdata_i`` held in
+writes only as in the chirp controller's proof, and drops ``penable_i`` after
 it. Status, events, results and the phase RAM data are free.
 
 Broken copies of the engine
@@ -979,8 +1003,18 @@ with the properties bound.
      - Run
      - Fails
    * - corrections applied at any clock with a pending bank
-     - 10 clocks
+     - 12 clocks
      - ``TrackUpdateAtFrame_A``
+   * - corrections reset asynchronously by ``rst_ni``, as before the
+       synchronized clear
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
+   * - the synchronized clear left out
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
+   * - a reset synchronizer of three stages
+     - 12 clocks
+     - ``TrackClearedAfterReset_A``
    * - a failed write still applied
      - 12 clocks
      - ``CpcErrorKeepsRegisters_A``, ``CpcChirpsInRange_A``
@@ -1004,7 +1038,12 @@ with the properties bound.
      - ``CountBound_A``, ``CountRangeLemma_A``, ``CountMeasuredLemma_A``
 
 Three copies were not seen to fail. The corrections written at the bank write
-need a longer run than 20 clocks to reach a bank write. A closing window
+need a longer run than 20 clocks to reach a bank write. For the same reason
+the copy with the asynchronous reset fails only through ``corr_update_o``,
+after an apply in the two clocks after a release, and
+``TrackCodesAtFrame_A`` was not seen to fail on it, since the corrections
+are still zero within the bound. The unit test ``cpc_track_reset`` fails on
+that copy, because the corrections change when ``rst_ni`` falls. A closing window
 judged without every transmitter counted did not occur in the tests
 ``chirps`` and ``random``, whose closing window comes after the last counted
 one. Giving the solve the matrix port during a flush breaks no property,

@@ -96,7 +96,11 @@ both are predicted at every clock.
 
 Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
 that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
-``arm`` clears when the last counted frame ends in the output timeline. A sync
+``arm`` clears when the last counted frame ends in the output timeline. The
+model clears it when it steps the first cycle after that end, before it takes
+the sync events and bus writes of that PFD edge. An event at that edge or
+later therefore finds ``arm`` clear, and a write that sets ``arm`` at that edge
+starts a new count. A sync
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
 not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
 after that end, and so does an idle commit written less than 4 cycles after
@@ -347,6 +351,84 @@ model.
        unless it wrote a select, changed the codes and took a sample. Without
        the plusarg a seed draws the same stimulus as before.
 
+APB reads
+~~~~~~~~~
+
+``dv/tests/bus.list`` holds reads whose ``pwdata_i`` changes after the setup
+clock. A read transfer carries no write data (AMBA APB Protocol
+Specification, "Read transfers"), so the read data must not depend on it. A
+test puts the words into ``apb_read_pwdata``, and the driver takes one per
+clock from the setup clock and keeps the last. The strobes stay low in every
+read, as APB4 requires. Each read is compared with the model and with the
+value that the register map gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``read_pwdata``
+     - ``ID`` read with 0x12345678 in the setup clock and 0x9ABCDEF0 in the
+       access phase, then eight rounds with random words: ``ID``,
+       ``CAL_CONV_THR`` after a write with reserved bits set, word 0 of a
+       random chirp entry after the whole entry was written, and a word of
+       predistortion bank 1, the shadow bank after reset, read back
+       sign-extended. The table reads take wait states, through which the
+       access word is held. Two seeds.
+   * - ``read_pwdata_waits``
+     - The same reads with a new word on every clock of the access phase,
+       through the wait states of the table reads.
+
+Sync events at frame and reset boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/sync.list`` holds the tests of events at the end of the last
+counted frame and of ``sync_i`` held high across the reset release. Every
+case of the first three starts from a reset and a commit of one entry of the
+shortest chirp (136 PFD cycles) with one loop. A first event in cycle P then
+gives its first chirp start in cycle P + 12 and ends its last return with
+cycle P + 147. Besides the scoreboards, each case reads ``FRAME_CTR``,
+``CTRL`` and ``FLAGS`` and compares them, the first chirp start and the count
+of ``frame_start_o`` strobes with values that the test counts itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``sync_after_last_frame``
+     - FRAME_COUNT 1 with the pin source. A second rising edge of ``sync_i``
+       first seen at the last clock of cycle P + 147 sets the
+       sync-during-frame flag and starts nothing. One first seen at each of
+       the three clocks of cycle P + 148 starts no frame and sets no flag.
+       ``FRAME_CTR`` reads 1 and ``arm`` reads 0 afterwards.
+   * - ``trigger_after_last_frame``
+     - FRAME_COUNT 2 with the trigger source, two frames by trigger writes,
+       then a ``CTRL`` write that completes at each of the three clocks of
+       cycle P + 148 of the second frame. With trigger alone (0xA) nothing
+       starts and no flag is set. With ``arm`` and trigger (0xB) the write
+       sets ``arm`` and starts a new count of two, so the frame runs in
+       cycle P + 160, ``arm`` still reads 1 after it, and it clears after one
+       more triggered frame.
+   * - ``count_lowered_after_last_frame``
+     - FRAME_COUNT 0, then n frames (n = 1, 2, 3) and a commit of FRAME_COUNT
+       n written with ``arm`` set in the n-th frame while it runs in the lead
+       timeline. That frame is the last. A sync first seen at clock n - 1 of
+       cycle P + 148 starts nothing and sets no flag, and ``arm`` reads 0.
+   * - ``sync_high_reset_release``
+     - ``sync_i`` high during reset and for 20 clocks after the release, with
+       the release placed so that the first clock after it is each of the
+       three clocks of a PFD cycle. Nothing starts, no flag is set and
+       ``FRAME_CTR`` reads 0, and the design's own checks must stay silent.
+       The three releases are repeated with a write of ``commit`` and ``arm``
+       that completes at the third clock after the release. ``arm`` then
+       reads 1 while nothing starts, and a later rising edge starts a frame on
+       time. Entry 0 of both chirp and both phase-code tables is written
+       before each reset, so that the fetch of that early commit reads known
+       words in four-state simulation.
+
 Commit and sync at the end of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -398,17 +480,19 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-Both tests of ``commit.list`` are listed as known issues. On seed 1,
-``commit_lowered_sync_tail`` fails in 18 of 62 cases, those with the tail
+``commit_lowered_sync_tail`` of ``commit.list`` is listed as a known issue. On
+seed 1 it fails in 18 of 62 cases, those with the tail
 sync in L + 4, L + 5 or L + 6, on every edge and with both counts. With the
 sync in L + 4, ``CTRL.commit`` still reads 1 at edge 2 of L + 9, while the
 model has applied the commit in L + 5. With the sync in L + 5 or L + 6 the
 commit is still pending after the output end, ``arm`` stays set, and the
 later sync starts one more frame than ``FRAME_COUNT`` allows. A sync in the
-other cycles of the tail, or none, passes every check. ``arm_end_sync`` fails
-in 8 of 12 cases. A sync first seen at edge 0 or 1 of L + 10 starts a frame
-in L + 22, with the count set from the start as well as lowered, while one at
-edge 2 starts nothing.
+other cycles of the tail, or none, passes every check. ``arm_end_sync``
+failed in 8 of 12 cases before the sequencer cleared ``arm`` for events at the
+first edge after the last counted frame. A sync first seen at edge 0 or 1 of
+L + 10 started a frame in L + 22, with the count set from the start as well as
+lowered. It now passes, like ``sync_after_last_frame`` and
+``count_lowered_after_last_frame`` of ``sync.list``, which check the same edge.
 
 What the bench does not check
 -----------------------------
@@ -430,13 +514,14 @@ end. ``commit_window`` requires it within 6 PFD cycles of the frame end, like
 an idle commit, which is the bench's reading, and
 ``commit_lowered_sync_tail`` within 8 cycles. ``commit_window`` polls CTRL
 every 4 to 5 clocks, so both its bounds are checked only at the clocks of
-those reads. A
-commit that lowers ``FRAME_COUNT`` to or below the frames already run is
-stimulated by ``commit_count_lower`` and by the random regression. A write that sets
-``arm`` in the clock in which the last counted frame clears it is not
-stimulated. ``arm_apply`` relies on the apply clock of the first
-commit being the same in every run after reset, which it measures but does not
-prove.
+those reads. A commit that lowers ``FRAME_COUNT`` to or below the frames
+already run is stimulated by ``commit_count_lower``,
+``count_lowered_after_last_frame``, the tests of ``commit.list`` and the
+random regression. A write
+that sets ``arm`` in the clock in which the last counted frame clears it is
+stimulated only by ``trigger_after_last_frame``, together with a trigger.
+``arm_apply`` relies on the apply clock of the first commit being the same in
+every run after reset, which it measures but does not prove.
 
 No covergroup samples the transmitter select or the phase corrections, so
 ``make coverage`` has no bins for them.
@@ -1451,6 +1536,14 @@ random state.
      - prints the measured take-to-output delay (32 clocks for a one-set
        window, 536 for sets that leave by the take 64 sets later)
 
+``dv/ifm/bus.list`` holds ``read_pwdata``, reads of ``ID``, ``CLIP`` and
+``MAX_MASKED`` whose ``pwdata_i`` changes from the setup clock to the access
+phase, in every other read once more at the completing clock, with the
+strobes low. The two written registers are written with reserved bits set
+first. Each read is compared with the model and with the register map. The
+first read of ``ID`` uses 0x12345678 and 0x9ABCDEF0. Seed 2 starts from
+random state.
+
 Radar scene and interference figures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1764,8 +1857,10 @@ specification with ``$cos`` and ``$sin``, independent of any generated
 table. When a closing window counts, it runs the normalize, the CORDIC of the
 monitor model, the three passes, the motion check and the outcome rules, and
 it keeps every channel result. At the engine's result edge it applies the
-tracking step, the step guard, a waiting clear and the pending bank, and at
-each frame strobe it records the codes and applies pending corrections.
+tracking step, the step guard, a waiting clear and the pending bank. It
+keeps ``frame_start_i`` in a register of its own, and at the edge after each
+frame strobe, where the frame start acts, it records the codes and applies
+pending corrections.
 
 The specification gives some timing freedom, and the model keeps it as a
 range rather than a fixed edge:
@@ -1793,7 +1888,29 @@ Testbench
 At every rising edge out of reset the monitor compares ``tx_offset_o``,
 ``rx_phase_o`` and ``corr_update_o`` with the model's active bank, checks
 ``irq_o`` where it is certain, checks the wait states, PSLVERR and read data
-of each access, and then steps the model. In reset every output must be low.
+of each access, and then steps the model. In reset ``pready_o``,
+``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low at every edge.
+
+The three outputs that cross to the chirp controller have checks of their
+own, in ``dv/cpc/imf_cpc_tb_cross.svh``, which both benches of the engine
+include:
+
+* A process wakes on every change of ``tx_offset_o``, ``rx_phase_o`` or
+  ``corr_update_o`` and fails the test unless the time equals that of the
+  latest rising edge of ``clk_i``. Changes at time 0 and changes from an
+  unknown value are power-up settling and are not judged.
+* The bench keeps the three values at the moment ``rst_ni`` falls. At the
+  first four edges in reset each output must show that value or zero (low),
+  and from the fifth edge on it must be zero (low).
+
+Every reset that the benches apply holds ``rst_ni`` low for at least five
+edges, and most of them fall at a falling edge of ``clk_i``, in mid-clock.
+``frame_strobe()`` returns after the edge at which the frame start acts, so
+that the frame's first window still meets the new record.
+``frame_at_pending`` holds ``frame_start_i`` high through the solve and drops
+it on the clock before the result edge, because only the result probe tells
+that edge one clock ahead, and the specification makes every edge of the
+hold a frame start of its own.
 Between sets the driver puts random marks, tags and data on the stream port.
 After each run the tests read every mapped register and both words of all 256
 channel results, so that the matrix words, which no port shows, are checked
@@ -1846,6 +1963,26 @@ Tests
    * - ``random``, ``random_init``
      - random settings and beats on several seeds, and starts from random
        state
+   * - ``reset_offsets_active``
+     - a reset at 0.1, 0.6, 1.0, 1.4 and 1.9 ns after a rising edge (a clock
+       is 2 ns) while codes are active, in turns with and without pending
+       corrections
+   * - ``reset_offsets_frame``
+     - pending corrections and a strobe at edge f, with the reset at -0.9,
+       -0.1, 0.1, 1.0, 1.9, 2.1, 3.0, 3.9 and 5.0 ns from f, so that it falls
+       around the edge that samples the strobe and around the apply at
+       f + 1. The values at the fall must be the codes from before for a
+       reset before f + 1, and the applied codes with ``corr_update_o``
+       high for a reset after it
+
+``dv/cpc/bus.list`` holds ``read_pwdata``, reads of ``ID``, ``FREQ`` and
+``REF`` words whose ``pwdata_i`` changes from the setup clock to the access
+phase, with the strobes low. Every ``REF`` word is read twice, once with the
+access word held through the three wait states and once with a new word on
+every clock. ``FREQ`` and the ``REF`` word are written first, the ``REF``
+word with reserved bits set. Each read is compared with the model and with
+the register map. The first read of ``ID`` uses 0x12345678 and 0x9ABCDEF0.
+Seed 2 starts from random state.
 
 Coverage of the cascade calibration engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1968,6 +2105,52 @@ aims at.
    * - ``cov_long_window``
      - a measured window of 16,400 sets, past the 14-bit count of taken
        sets, followed by the closing window
+
+Reset of one block
+~~~~~~~~~~~~~~~~~~
+
+The two ``reset_offsets`` tests of ``dv/cpc/cpc.list`` and the two tests of
+the joint bench below reset one block while the other runs. After each reset
+of the engine the tests read ``STATUS`` on the first clock after the reset
+ends, check that the corrections are zero and that nothing is armed, pending
+or recorded, send a window with ``rx_frame_i`` and ``cont`` set and check
+that no run starts, and then run once after a frame strobe.
+
+The joint bench in ``dv/cpc_joint/`` gives each block its own ``rst_ni``.
+Its phase-code entries are zero, so the chirp controller's ``tx_phase_o`` is
+the code C[t] of the frame on every chirp. The bench checks at each frame
+start that ``tx_phase_o`` equals the ``tx_offset_o`` that the controller
+sampled at that edge, and at every chirp start that it still equals it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test of ``cpc_joint.list``
+     - What it does
+   * - ``joint_cut_strobe``
+     - A clear and one frame leave zero codes shown, the codes before them
+       recorded and new codes pending, so that a frame start would change
+       both the record and the codes. The chirp controller's reset then
+       falls 0.3, 1.1 and 1.7 ns after the edge that raised
+       ``frame_start_o``. The engine's ``RECORD``, ``CODES``,
+       ``STATUS``, ``FLAGS`` and ``corr_update_o`` pulses must show a record
+       and an apply for that frame start together, or neither. The next
+       frame after the controller is programmed again must give a result.
+   * - ``joint_engine_reset``
+     - The engine's reset falls 0.3 and 1.1 ns before the edge at which the
+       controller raises ``frame_start_o``, predicted from the latency of
+       the frame before. The frame's codes must be those shown before the
+       reset or zero, and in the rest of the frame the engine must neither
+       record, apply nor start a run. The engine is then programmed again
+       and must acquire.
+
+A zero-delay simulation shows neither metastability nor a pulse that two
+flops see differently. In these tests a cut ``frame_start_o`` is low at the
+engine's next edge, and a mid-clock change of ``tx_offset_o`` is sampled
+whole. What they show is the behaviour that keeps the crossing safe: the
+crossing outputs change only at rising edges, show old values or zero in
+reset, and a frame start records and applies together or not at all.
 
 How CI runs
 -----------

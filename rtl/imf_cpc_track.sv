@@ -12,8 +12,8 @@ module imf_cpc_track
     input imf_cpc_cmd_t    cmd_i,
     input imf_cpc_state_e  state_i,
 
-    // Frame boundary
-    input logic frame_start_i,
+    // Frame start, acting at this edge
+    input logic frame_i,
 
     // Corrections
     output logic [   CpcCodesW-1:0] tx_offset_o,
@@ -470,7 +470,7 @@ module imf_cpc_track
   end
 
   // Hold the pending bank until a frame start applies it
-  assign apply = frame_start_i && pending_q;
+  assign apply = frame_i && pending_q;
   assign pending_d = bank_write || (pending_q && !apply);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,9 +490,21 @@ module imf_cpc_track
     end
   end
 
+  // Synchronize the reset for the output clear
+  logic reset_seen;
+
+  imf_sync_reset u_sync_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .reset_o(reset_seen)
+  );
+
   // Apply the corrections that were pending before the frame start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // The outputs cross to the chirp controller, whose reset is its own. They
+  // have no asynchronous reset and are cleared at an edge from the
+  // synchronized reset, so a falling rst_ni never changes them between edges.
+  always_ff @(posedge clk_i) begin
+    if (reset_seen) begin
       code_act_q    <= '0;
       phase_act_q   <= '0;
       corr_update_q <= 1'b0;
@@ -580,9 +592,14 @@ module imf_cpc_track
 `endif
 
   // Outputs change only at a frame start edge
-  `IMF_ASSERT(CodesAtFrame_A, $stable(tx_offset_o) || $past(frame_start_i))
-  `IMF_ASSERT(PhasesAtFrame_A, $stable(rx_phase_o) || $past(frame_start_i))
-  `IMF_ASSERT(UpdateAfterFrame_A, !corr_update_o || $past(frame_start_i))
+  `IMF_ASSERT(CodesAtFrame_A, $stable(tx_offset_o) || $past(frame_i))
+  `IMF_ASSERT(PhasesAtFrame_A, $stable(rx_phase_o) || $past(frame_i))
+  `IMF_ASSERT(UpdateAfterFrame_A, !corr_update_o || $past(frame_i))
+
+  // Outputs cleared while the synchronized reset is seen
+  `IMF_ASSERT(ClearedAfterReset_A, !$past(reset_seen)
+              || ({tx_offset_o, rx_phase_o, corr_update_o} == '0))
+  `IMF_ASSERT(NoApplyInClear_A, !reset_seen || !apply)
 
   // Pending bank stable from its write to its application
   `IMF_ASSERT(PendingBankStable_A, $stable({code_pend_q, phase_pend_q}) || $past(bank_write))

@@ -303,10 +303,11 @@ module imf_seq
 
   // Count frames per arm
   // A frame whose event was seen before a disarm does not count. The count
-  // steps in the clock after the frame start, which keeps its incrementer off
-  // the path from the strobe. A commit that lowers the count to the frames
-  // already run makes the running frame the last, so the count is compared
-  // again in the clock after the apply.
+  // steps in the clock after the frame start, off the path from the strobe. A
+  // commit that lowers the count to the frames already run makes the running
+  // frame the last. The clear leaves at the second edge of the last output
+  // cycle, so that arm reads clear from the next PFD edge on. A write that
+  // completes at that edge sets arm again, so the clear restarts the count.
   assign frames_next = frames_q + LoopW'(1);
   assign count_lowered = apply_q && out_busy_q && (frame_cfg_i.count != '0)
                          && (frames_q >= frame_cfg_i.count);
@@ -321,18 +322,17 @@ module imf_seq
     end else begin
       apply_q         <= apply;
       counted_start_q <= accept && counted_q[EventW-1];
-      arm_clear_q     <= out_end_seen && (last_of_count_q || count_lowered) && arm_i;
-      if (!arm_i) begin
+      if (!arm_i || arm_clear_q) begin
         frames_q        <= '0;
         last_of_count_q <= 1'b0;
       end else if (counted_start_q) begin
         frames_q        <= frames_next;
         last_of_count_q <= (frame_cfg_i.count != '0) && (frames_next >= frame_cfg_i.count);
-      end else if (out_end_seen) begin
-        last_of_count_q <= 1'b0;
       end else if (count_lowered) begin
         last_of_count_q <= 1'b1;
       end
+      arm_clear_q <= out_rec_i.frame_end && stb_prev_q && arm_i
+                     && (last_of_count_q || count_lowered);
     end
   end
 
@@ -579,8 +579,10 @@ module imf_seq
 
   // Apply the commit unless a sync got in first
   // The apply is withheld in the clock a sync is detected, so that a sync
-  // and an apply in one clock start the frame on the old configuration.
-  assign apply = (commit_state_q == CommitApply) && !sync_hit;
+  // and an apply in one clock start the frame on the old configuration. It
+  // also waits out the last output cycle of a frame, where it would come too
+  // late for the arm clear of a count it lowers.
+  assign apply = (commit_state_q == CommitApply) && !sync_hit && !out_rec_i.frame_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,7 +615,11 @@ module imf_seq
           end
         end
         CommitApply: begin
-          commit_state_q <= apply ? CommitHold : CommitIdle;
+          if (apply) begin
+            commit_state_q <= CommitHold;
+          end else if (sync_hit) begin
+            commit_state_q <= CommitIdle;
+          end
         end
         CommitHold: begin
           if (!commit_pending_i) begin
@@ -701,8 +707,11 @@ module imf_seq
 
 `ifndef SYNTHESIS
   // Check the hold spacing and the sync latency
+  // PFD edges are numbered from 1 after each reset, and a clock before the
+  // first of them belongs to the cycle of edge 0, as the slot logic sees it.
   int unsigned     since_chirp;
   longint unsigned clock_count;
+  longint unsigned edge_count;
   longint unsigned pfd_edges   [$];
   longint unsigned sync_expect [$];
 
@@ -710,13 +719,18 @@ module imf_seq
     if (!rst_ni) begin
       since_chirp <= 0;
       clock_count <= 0;
+      edge_count  <= 0;
       pfd_edges.delete();
       sync_expect.delete();
     end else begin
       longint unsigned now;
-      now = clock_count + 1;
+      longint unsigned edge_now;
+      now      = clock_count + 1;
+      edge_now = edge_count;
       clock_count <= now;
       if (pfd_stb_i) begin
+        edge_now = edge_count + 1;
+        edge_count <= edge_now;
         pfd_edges.push_back(now);
         if (pfd_edges.size() > 4) begin
           void'(pfd_edges.pop_front());
@@ -734,28 +748,28 @@ module imf_seq
         end
 
         // Check that each event meets the start edge of its own cycle
-        if (sync_due != (sync_expect.size() != 0 && sync_expect[0] == now)) begin
+        if (sync_due != (sync_expect.size() != 0 && sync_expect[0] == edge_now)) begin
           $error("%m: sync event does not reach the frame start edge %0d PFD cycles after it",
                  EventW);
         end
-        while (sync_expect.size() != 0 && sync_expect[0] <= now) begin
+        while (sync_expect.size() != 0 && sync_expect[0] <= edge_now) begin
           void'(sync_expect.pop_front());
         end
       end
 
-      // Find the PFD edge of the cycle that sampled the event
+      // Number the edge at which the event is due
       if (event_seen) begin
         longint unsigned sample_clock;
-        longint unsigned cycle_edge;
+        longint unsigned due_edge;
         sample_clock = sync_src_i ? now : now - longint'(SyncStages);
-        cycle_edge   = 0;
+        due_edge     = edge_now + longint'(EventW);
         foreach (pfd_edges[i]) begin
-          if (pfd_edges[i] <= sample_clock) begin
-            cycle_edge = pfd_edges[i];
+          if (pfd_edges[i] > sample_clock) begin
+            due_edge = due_edge - 1;
           end
         end
-        if (sync_expect.size() == 0 || sync_expect[$] != cycle_edge + ClocksPerPfd * EventW) begin
-          sync_expect.push_back(cycle_edge + ClocksPerPfd * EventW);
+        if (sync_expect.size() == 0 || sync_expect[$] != due_edge) begin
+          sync_expect.push_back(due_edge);
         end
       end
     end

@@ -429,6 +429,7 @@ module imf_tb;
   `include "imf_tb_cal.svh"
   `include "imf_tb_cov.svh"
   `include "main_tests.svh"
+  `include "bus_tests.svh"
 `ifndef IMF_TB_NO_CAL
   `include "cal_tests.svh"
   `include "plant_tests.svh"
@@ -437,6 +438,7 @@ module imf_tb;
   `include "cov_tests.svh"
   `include "mut_tests.svh"
   `include "tx_tests.svh"
+  `include "sync_tests.svh"
   `include "commit_tests.svh"
 
   // Summary and verdict
@@ -483,6 +485,7 @@ module imf_tb;
 
     reset_dut(8);
     main_test_dispatch(test_name, found);
+    if (!found) bus_test_dispatch(test_name, found);
 `ifndef IMF_TB_NO_CAL
     if (!found) cal_test_dispatch(test_name, found);
     if (!found) plant_test_dispatch(test_name, found);
@@ -491,6 +494,7 @@ module imf_tb;
     if (!found) cov_test_dispatch(test_name, found);
     if (!found) mut_test_dispatch(test_name, found);
     if (!found) tx_test_dispatch(test_name, found);
+    if (!found) sync_test_dispatch(test_name, found);
     if (!found) commit_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
