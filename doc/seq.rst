@@ -191,10 +191,11 @@ earlier finds ``arm`` still set, changes nothing, and is followed by the clear.
 Commit sequence
 ---------------
 
-A commit is applied only while no frame runs in the lead timeline and at
-least ``RampLat + PdLat + 1`` PFD cycles after the last lead frame ended. The
-delay lets the last records of the frame leave the ramp and predistortion
-units before the profiles change under them. The sequence is:
+A commit is applied only while no frame runs in the lead timeline, at
+least ``RampLat + PdLat + 1`` PFD cycles after the last lead frame ended, and
+while no sync event is on its way to start a frame. The delay lets the last
+records of the frame leave the ramp and predistortion units before the
+profiles change under them. The sequence is:
 
 #. Fetch entry ``shadow_first_i`` and its phase code from the shadow tables
    into a commit buffer. The prefetched first entry of the old configuration
@@ -210,12 +211,30 @@ or E - 1 would come too late to make the running frame the last. Held past
 the end, the commit counts as applied between frames, and the next frame is
 the last.
 
-A sync that is detected while the shadow fetch runs, or in the clock in which
-the apply would be raised, withholds the apply. The frame starts on the old
-entry and profiles, the commit buffer is dropped, and the commit starts again
-from step 1 after the frame. An event counts from the clock that detects it,
-which is two clocks after the pin edge or the clock of the trigger pulse. An
-event that found ``arm_i`` clear does not withhold the apply.
+A sync that will start a frame withholds the apply when it is detected while
+the shadow fetch runs, or in the clock in which the apply would be raised.
+The frame starts on the old entry and profiles, the commit buffer is dropped,
+and the commit starts again from step 1 after the frame. An event counts from
+the clock that detects it, which is two clocks after the pin edge or the clock
+of the trigger pulse, until its frame starts. The same events keep the commit
+from starting its shadow fetch.
+
+An event that found ``arm_i`` clear does not withhold the commit, and neither
+does an event that the busy test will refuse. A frame's tail, from its lead
+end to its output end, is where such events meet a pending commit. The
+sequencer derives the refusal early from busy in the event's own cycle. For
+an event in the age register, busy in that cycle is ``out_busy_q`` for bit 0,
+``out_busy_q`` or the first stage of the output-end delay for bit 1, and the
+delayed copy of busy for bit 2, which is the value the due edge reads. For an
+event in the clock that detects it, the cycle is the current one, except for a
+pin edge sampled at the last edge of the previous cycle and for a trigger
+that comes at a PFD edge, which belongs to the cycle that edge opens. The
+sequencer tells these clocks apart from registers only. A register that
+predicts the next PFD edge from the two clocks without a strobe keeps
+``pfd_stb_i`` off the apply path, which relies on the strobe being high
+exactly one clock in three. A simulation assertion records the judgement of
+the clock that saw each event and checks that the age register keeps it up to
+the due edge, unless a frame started by an earlier event comes in between.
 
 Frequency control word
 ----------------------

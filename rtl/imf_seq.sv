@@ -267,7 +267,6 @@ module imf_seq
 
   assign sync_due = pfd_stb_i && event_q[EventW-1];
   assign accept = pfd_stb_i && armed_q[EventW-1] && !sync_busy_q && !rec_q.in_frame;
-  assign sync_hit = (event_seen && event_armed) || (|armed_q) || rec_q.in_frame;
 
   // Track the output-timeline end of the frame
   assign out_end_seen = pfd_stb_i && out_rec_i.frame_end;
@@ -282,7 +281,8 @@ module imf_seq
 
   // Keep the busy windows
   // The sync test looks at busy as it stood in the event's own cycle, so its
-  // copy clears two PFD cycles after the output end.
+  // copy clears two PFD cycles after the output end. The commit hold derives
+  // the same test for every event in flight from these registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_busy_q  <= 1'b0;
@@ -577,11 +577,39 @@ module imf_seq
     end
   end
 
+  // Predict the PFD edge one clock ahead
+  // The strobe is high exactly one clock in three, so two clocks without it
+  // announce the next one. The hold below reads this register rather than the
+  // late strobe, which keeps the strobe off the apply path.
+  logic stb_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stb_next_q <= 1'b0;
+    end else begin
+      stb_next_q <= !pfd_stb_i && !stb_prev_q;
+    end
+  end
+
+  // Hold the commit for events that will start a frame
+  // An event in bit j belongs to the PFD cycle j before this one, and its due
+  // edge refuses it when a frame was busy in that cycle. An event seen in this
+  // clock belongs to the previous cycle when the pin was sampled at that
+  // cycle's last edge, and to the next cycle when a trigger meets a PFD edge.
+  logic [EventW-1:0] event_busy;
+  logic              seen_busy;
+
+  assign event_busy = {sync_busy_q, out_busy_q || out_end_q[0], out_busy_q};
+  assign seen_busy = sync_src_i ? out_busy_q && !(stb_next_q && out_rec_i.frame_end)
+                                : out_busy_q || (stb_prev_q && out_end_q[0]);
+  assign sync_hit = (event_seen && event_armed && !seen_busy) || (|(armed_q & ~event_busy))
+                    || rec_q.in_frame;
+
   // Apply the commit unless a sync got in first
-  // The apply is withheld in the clock a sync is detected, so that a sync
-  // and an apply in one clock start the frame on the old configuration. It
-  // also waits out the last output cycle of a frame, where it would come too
-  // late for the arm clear of a count it lowers.
+  // The apply is withheld in the clock a sync that will start a frame is
+  // detected, so that a sync and an apply in one clock start the frame on the
+  // old configuration. It also waits out the last output cycle of a frame,
+  // where it would come too late for the arm clear of a count it lowers.
   assign apply = (commit_state_q == CommitApply) && !sync_hit && !out_rec_i.frame_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -687,6 +715,10 @@ module imf_seq
     $fatal(1, "imf_seq: sync latency does not fit the lead timeline");
   end
 
+  if (EventW != 3) begin : g_bad_busy
+    $fatal(1, "imf_seq: the busy history of events in flight covers three PFD cycles");
+  end
+
   `IMF_ASSERT(FetchHold_A, fetch_req_o && !fetch_rsp_i.ack |=> fetch_req_o && $stable(fetch_idx_o)
                            && $stable(fetch_shadow_o))
   `IMF_ASSERT(FetchAckOnReq_A, fetch_rsp_i.ack |-> fetch_req_o)
@@ -774,6 +806,27 @@ module imf_seq
       end
     end
   end
+
+  // Keep the busy judgement of each event in flight
+  logic [EventW-1:0] judged_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      judged_q <= '0;
+    end else begin
+      logic [EventW-1:0] kept;
+      logic [EventW-1:0] older;
+      kept  = pfd_stb_i ? {judged_q[EventW-2:0], 1'b0} : judged_q;
+      older = pfd_stb_i ? {event_q[EventW-2:0], 1'b0} : event_q;
+      judged_q <= (kept & older) | ({EventW{seen_busy}} & event_d & ~older);
+    end
+  end
+
+  // Check that an event holds the commit exactly when it will start a frame
+  // The judgement of the clock that saw the event must last to its due edge,
+  // where the top bit of event_busy is sync_busy_q. Only a frame started by
+  // an earlier event in between may change it.
+  `IMF_ASSERT(EventBusyKept_A, |(armed_q & (judged_q ^ event_busy)) |-> rec_q.in_frame)
 `endif
 
 endmodule
