@@ -480,14 +480,7 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-``commit_lowered_sync_tail`` of ``commit.list`` is listed as a known issue. On
-seed 1 it fails in 18 of 62 cases, those with the tail
-sync in L + 4, L + 5 or L + 6, on every edge and with both counts. With the
-sync in L + 4, ``CTRL.commit`` still reads 1 at edge 2 of L + 9, while the
-model has applied the commit in L + 5. With the sync in L + 5 or L + 6 the
-commit is still pending after the output end, ``arm`` stays set, and the
-later sync starts one more frame than ``FRAME_COUNT`` allows. A sync in the
-other cycles of the tail, or none, passes every check. ``arm_end_sync``
+No test of ``commit.list`` is listed as a known issue. ``arm_end_sync``
 failed in 8 of 12 cases before the sequencer cleared ``arm`` for events at the
 first edge after the last counted frame. A sync first seen at edge 0 or 1 of
 L + 10 started a frame in L + 22, with the count set from the start as well as
