@@ -439,6 +439,7 @@ module imf_tb;
   `include "mut_tests.svh"
   `include "tx_tests.svh"
   `include "sync_tests.svh"
+  `include "commit_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -494,6 +495,7 @@ module imf_tb;
     if (!found) mut_test_dispatch(test_name, found);
     if (!found) tx_test_dispatch(test_name, found);
     if (!found) sync_test_dispatch(test_name, found);
+    if (!found) commit_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
