@@ -275,7 +275,9 @@ stops. Writing 1 to ``arm`` while it is set changes nothing.
 A commit can lower the count to the number of frames started since ``arm``
 was set, the running frame included, or below it. The frame that is busy when
 the commit is applied is then the last, and ``arm`` clears at its end in the
-output timeline. When no frame is busy, the next frame is the last.
+output timeline. When no frame is busy, the next frame is the last. A commit
+written less than 6 PFD cycles before a frame ends in the output timeline may
+make that frame or the next one the last.
 
 At most one sync event is taken per PFD cycle. A second rising edge of
 ``sync_i`` in the same cycle is part of the same event (it cannot come from
@@ -801,8 +803,8 @@ A commit is applied between frames:
 * when no frame is busy in the lead timeline, within 6 PFD cycles of the
   commit write, but no earlier than 4 PFD cycles after the last lead frame
   ended, so that its last words have left the ramp and predistortion,
-* otherwise at the end of the running frame in the lead timeline, with the
-  same 4-cycle distance.
+* otherwise 4 to 8 PFD cycles after the running frame ends in the lead
+  timeline, so before it ends in the output timeline.
 
 Before it applies a commit, the sequencer fetches the next frame's first
 entry and phase code from the shadow tables. It then copies every shadow
