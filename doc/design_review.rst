@@ -504,3 +504,78 @@ named here as ``make test`` prints them.
        from the valid channels of pass 1, so the dead transceiver alone is
        named. A dead receiver elsewhere faults only itself
      - ``cpc/c7_dead_reference``
+
+Faults found in the released blocks
+-----------------------------------
+
+These faults were found in release 1.2 after its layout. The rows give the
+case that fails on the release 1.2 RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A sync edge first seen at the first or second clock of the output
+       cycle after the last counted frame starts one frame more, because
+       ``arm`` clears two clocks after the frame's end. The same holds for a
+       trigger write, and for a frame made last by a commit that lowers
+       ``FRAME_COUNT``
+     - high
+     - The sequencer registers the clear in the frame's last output cycle,
+       so every event from the next cycle on finds ``arm`` clear. A write
+       that sets ``arm`` at that edge wins and starts a new count
+     - ``sync_after_last_frame``, ``trigger_after_last_frame``,
+       ``count_lowered_after_last_frame``, ``arm_end_sync``
+   * - A sync event in the tail of a frame, after its lead end, is refused,
+       but it still holds a pending commit for the three PFD cycles of its
+       ageing. A commit that lowers ``FRAME_COUNT`` then lands after the
+       frame's output end, ``arm`` stays set and a later sync starts a frame
+       beyond the count
+     - high
+     - Only an event that will start a frame holds the commit. Each event in
+       flight is judged by the busy state of its own PFD cycle, as its due
+       edge judges it
+     - ``commit_lowered_sync_tail`` (every placement of the tail sync, 62
+       cases), assertion ``EventBusyKept_A``
+   * - The engine's reset, falling in the setup and hold window of the
+       controller's ``frame_start_o`` edge, clears ``tx_offset_o``
+       asynchronously, so the controller samples a mix of old code bits and
+       zeros for a whole frame
+     - high
+     - ``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o`` come from
+       flops without asynchronous reset, which change only at clock edges
+       and are cleared from a two-flop synchronizer of the engine's reset
+     - ``cpc/reset_offsets_active``, ``cpc/reset_offsets_frame``,
+       ``cpc_joint/joint_engine_reset``, ``unit/cpc_track/cpc_track_reset``,
+       the edge check of the engine benches, proof ``imf_cpc_track``
+   * - The controller's reset cuts ``frame_start_o`` short, and the engine's
+       record and apply, which took ``frame_start_i`` in two flops, can
+       disagree about that frame
+     - medium
+     - ``frame_start_i`` goes into one flop, which both the record and the
+       apply follow. Zero-delay simulation cannot show two flops resolving
+       apart, so the tests show the single register's outcome
+     - ``cpc_joint/joint_cut_strobe``, ``unit/cpc_ctrl/cpc_ctrl_random``,
+       assertion ``RecordAtFrame_A``
+   * - The APB property modules of all three blocks and of the commit
+       proof, and the chirp register file's own assertion, require
+       ``pwdata_i`` stable through the access phase of reads. A legal read
+       whose write data changes stops the simulation, and the proofs that
+       assume these properties leave such reads out
+     - medium
+     - Write data must be stable in write transfers only (AMBA APB Protocol
+       Specification, "Read transfers")
+     - ``read_pwdata``, ``read_pwdata_waits``, ``ifm/read_pwdata``,
+       ``cpc/read_pwdata``, ``make formal``
+   * - With ``sync_i`` high across the reset release, the sequencer's
+       simulation check of the sync latency stops the run, because it finds
+       no PFD edge before the event that the sequencer sees at the first
+       clock after the release
+     - low
+     - The check numbers PFD edges from the reset and places such an event
+       in the cycle before lead cycle 0, as the sequencer does
+     - ``sync_high_reset_release``
