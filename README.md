@@ -1,6 +1,6 @@
 # Imphal-FMCW
 
-Version 1.2
+Version 1.2.1
 
 Imphal-FMCW holds three blocks for a 76 to 81 GHz imaging radar, in
 SystemVerilog for ASAP7 at 480 MHz, each with its own 32-bit APB4 register
@@ -277,7 +277,9 @@ interference block with `TOP=imf_ifm_top` and the cascade engine with
 
 ### Chirp synthesizer controller
 
-The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
+The synthesis, layout and sign-off rows were measured on the release 1.2.1 RTL.
+Of the units alone, `imf_seq` was synthesized again on it, and the figures of
+the other units, whose RTL has not changed, come from release 1.2.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -292,14 +294,14 @@ The synthesis, layout and sign-off rows were measured on the release 1.2 RTL.
 | Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +11.5 ps (`u_pd.a_step_q[0]` to `u_pd.pos_q[30]`, the predistortion position add of `imf_pd`) | `synth` |
-| Worst slack of each unit alone, slow corner, before buffering | | `imf_pd` +123.8 ps, `imf_seq` +125.1 ps, `imf_ramp` +160.9 ps, `imf_regs` +168.7 ps, `imf_mon` +277.4 ps, `imf_evt` +313.5 ps, `imf_mash` +367.8 ps, and `imf_cal` -158.2 ps on a path from its configuration port with the unit's port budget (see `doc/known_issues.rst`) | `synth-unit UNIT=<unit>` for each of the eight units |
-| Cells after synthesis | | 67,317 cells, 16,017 registers, 7 RAM macros | `synth` |
-| Netlist equal to RTL | proved | proved from reset, 71 s | `equiv` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +57.9 ps (`u_cal.u_acc.slope_lo_q[1]` to `u_cal.u_mean_div.quot_q[46]`, the mean divider of `imf_cal`) | `synth` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_pd` +123.8 ps, `imf_seq` +162.8 ps, `imf_ramp` +160.9 ps, `imf_regs` +168.7 ps, `imf_mon` +277.4 ps, `imf_evt` +313.5 ps, `imf_mash` +367.8 ps, and `imf_cal` -158.2 ps on a path from its configuration port with the unit's port budget (see `doc/known_issues.rst`) | `synth-unit UNIT=<unit>` for each of the eight units |
+| Cells after synthesis | | 67,240 cells, 16,018 registers, 7 RAM macros | `synth` |
+| Netlist equal to RTL | proved | proved from reset, 54 s | `equiv` |
 | Netlist runs a test, leaves reset known | pass | `recipe` passes, and `reset_midframe` leaves every output known after each of 3 reset releases (0 unknowns in 9,228 clocks) | `gatesim` |
-| Layout, whole design | every net routed, no DRC violation | 86,527 cells with buffers, 23,764 um2, utilization 42.4%, all 85,741 nets routed, 0 router DRC violations | `pnr` |
-| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +220.9 ps, hold +49.2 ps; fast corner: setup +910.7 ps, hold +22.5 ps | `pnr` |
-| Routed netlist equal to RTL | proved | proved from reset, 62 s | `pnr` |
+| Layout, whole design | every net routed, no DRC violation | 91,445 cells with buffers, 24,175 um2, utilization 43.2%, every net routed, 0 router DRC violations | `pnr` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +265.8 ps, hold +50.2 ps; fast corner: setup +916.6 ps, hold +18.7 ps | `pnr` |
+| Routed netlist equal to RTL | proved | proved from reset, 63 s | `pnr` |
 | Routed netlist runs a test, leaves reset known | pass | `recipe` passes, and `reset_midframe` leaves every output known after each of 3 reset releases (0 unknowns in 9,228 clocks) | `gatesim-routed` |
 
 ### Interference detection and repair
@@ -349,20 +351,20 @@ recommended settings (the reset values).
 | Cover points | every covergroup bin of the test plan | 70 of 70 covergroup bins: run outcomes, fault kinds per transceiver, window fates, `tx_sign` and `tx_applied`, bus errors, and every meeting of requests that the specification orders | `coverage` |
 | Mutants | 30, at most 2 waived in all | 28 killed, 1 proved equivalent, 1 waived with its reason (see `dv/mutants/README.rst`) | `mutants` |
 | Proofs | windows counted exactly `chirps` times and one closing window per run, flush and solve never on the matrix at once, corrections changing only after a frame start, APB handshake | 4 of 4 proved by k-induction at full size, the second under stated assumptions on its inputs (see `doc/formal.rst`) | `formal` |
-| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +100.9 ps (`u_corr.win_step_q[0]` to `u_corr.win_phase_q[30]`, the window phase add of `imf_cpc_corr`); +77.6 ps in the layout run's synthesis | `synth TOP=imf_cpc_top` |
-| Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +170.9 ps, `imf_cpc_track` +174.5 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
-| Cells after synthesis | | 71,967 cells, 16,951 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
+| Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +79.0 ps (`u_solve.u_list.wrap_bank_q[0]` to `u_solve.u_list.sum_q[350]`, the list sums of `imf_cpc_solve`) | `synth TOP=imf_cpc_top` |
+| Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_track` +78.1 ps (from its `run_i` port, with the unit's port budget), `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +204.8 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
+| Cells after synthesis | | 71,676 cells, 16,954 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
 | Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2); the search found no relation between the registers and left 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
 | Netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim TOP=imf_cpc_top` |
-| Layout, whole block | every net routed, no DRC violation | 83,459 cells with buffers, 13,961 um2, utilization 42.6%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
-| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +272.5 ps, hold +56.6 ps; fast corner: setup +917.3 ps, hold +12.3 ps | `pnr TOP=imf_cpc_top` |
+| Layout, whole block | every net routed, no DRC violation | 83,702 cells with buffers, 13,943 um2, utilization 42.7%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
+| Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +310.9 ps, hold +60.3 ps; fast corner: setup +931.8 ps, hold +9.9 ps | `pnr TOP=imf_cpc_top` |
 | Routed netlist equal to RTL | proved | not measured: the proof was stopped after 10 minutes, once the proof of the synthesized netlist had ended with no answer | `pnr TOP=imf_cpc_top` |
 | Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
 
-The engine's synthesis and `gatesim` rows were measured on the final RTL.
-The layout, equivalence and `gatesim-routed` rows were measured before one
-line of `imf_cpc_ctrl` was rewritten without `$onehot` for the proofs, a
-change of the same function, which the tests of the final tree cover.
+The engine's synthesis, layout and sign-off rows were measured on the release
+1.2.1 RTL. Of its units alone, `imf_cpc_ctrl` and `imf_cpc_track` were
+synthesized again on it, and the figures of the other three, whose RTL has not
+changed, come from release 1.2.
 
 `doc/known_issues.rst` lists the missed target and the checks that hold in
 part. `doc/design_review.rst` names the test or run for every review finding.
