@@ -53,24 +53,18 @@ Targets and checks
        from reset, and ``make gatesim-routed`` runs a test and the
        unknown-state check on it. Simulation with cell delays was not run.
    * - Synthesis margin
-     - ``make synth`` shows no negative slack before buffering, but the
-       worst path of the chirp controller keeps only 11.5 ps on the release
-       1.2 RTL (the predistortion position add of ``imf_pd``, a unit that
-       release did not change; 31.6 ps on release 1.1, on the read data of
-       ``imf_regs``), and the figure moves by 50 to 100 ps between runs of
-       nearly the same design. The layout's slow-corner setup slack fell
-       from +317.8 ps to +220.9 ps with the release 1.2 additions, on the
-       read data register of ``imf_regs``, whose chirp-word read back is
-       wider. Synthesized
-       alone with the unit's port budget of 600 ps, ``imf_cal`` shows
-       -158.2 ps (``make synth-units``) on the path from its ``cal_cfg_i``
-       port through the pass-end check to the start of the mean divider,
-       whose enable fans out to 47 to 78 loads before buffering. In the
-       whole design that port is driven by registers of ``imf_regs``, the
-       path meets timing, and the layout meets both corners with at least
-       +220.9 ps of setup slack. The path was not moved to a later clock,
-       because the specification fixes the clock at which a configuration
-       change ends a pass.
+     - ``make synth`` shows no negative slack before buffering. The worst
+       path of the chirp controller keeps +57.9 ps (the mean divider of
+       ``imf_cal``), and the figure moves by 50 to 100 ps between runs of
+       nearly the same design. Synthesized alone with the unit's port budget
+       of 600 ps, ``imf_cal`` shows -158.2 ps (``make synth-units``) on the
+       path from its ``cal_cfg_i`` port through the pass-end check to the
+       start of the mean divider, whose enable fans out to 47 to 78 loads
+       before buffering. In the whole design that port is driven by
+       registers of ``imf_regs``, the path meets timing, and the layout
+       meets both corners with +265.8 ps of setup slack at the slow corner.
+       The path was not moved to a later clock, because the specification
+       fixes the clock at which a configuration change ends a pass.
    * - Calibration on short idles
      - The calibration reference is valid only with an idle of at least
        advance + 128 + T_s PFD cycles, T_s the settling time of the loop
@@ -171,7 +165,31 @@ Targets and checks
      - The joint benches and the engine's bench repeat the APB access tasks
        and clock generation of the older benches instead of sharing an
        include. The bench files are not formatted with Verible, because
-       ``make lint`` checks ``rtl/`` only.
+       ``make lint`` checks ``rtl/`` only, and slang, which ``make lint``
+       runs on the RTL builds, reports errors in two bench files
+       (``dv/cpc/imf_cpc_model_pkg.sv`` uses two names before their
+       declaration, ``dv/ifm/imf_ifm_tb_cov.svh`` declares one name twice)
+       that the simulator and Verilator accept.
+   * - Chirp controller bench
+     - The model applies an idle commit in the clock in which its write
+       completes, where the design applies it some clocks later. A commit
+       that lowers ``FRAME_COUNT`` and is written less than 6 PFD cycles
+       before a frame ends in the output timeline may make that frame or the
+       next one the last, and the model takes only the first outcome. No
+       test places a commit there. The model also reads ``arm`` as clear at
+       every clock of the first output cycle after the last counted frame,
+       where a read that returns values two clocks old can still show it
+       set, and the tests keep their reads out of that cycle. The tests of
+       the commit held by a sync in a frame's tail use the pin source. For
+       the trigger source only the assertion ``EventBusyKept_A`` in
+       ``imf_seq`` checks the same rule, in every run.
+   * - Reset crossing between the blocks
+     - The engine's crossing outputs change only at clock edges, and it
+       takes ``frame_start_i`` in one flop. Simulation has no setup and hold
+       window, so no test shows a flop resolving a metastable value, and a
+       chirp controller reset that cuts ``frame_start_o`` short is seen by
+       the engine's flop as low. The tests check the outcome that the
+       structure gives and that the outputs never change between edges.
    * - Interference block bench
      - The specification leaves some values free, and ``dv/ifm`` does not
        check them: ``REF_LEVEL`` for 32 clocks after a take, the clip flag
