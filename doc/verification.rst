@@ -480,12 +480,7 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-No test of ``commit.list`` is listed as a known issue. ``arm_end_sync``
-failed in 8 of 12 cases before the sequencer cleared ``arm`` for events at the
-first edge after the last counted frame. A sync first seen at edge 0 or 1 of
-L + 10 started a frame in L + 22, with the count set from the start as well as
-lowered. It now passes, like ``sync_after_last_frame`` and
-``count_lowered_after_last_frame`` of ``sync.list``, which check the same edge.
+No test of ``sync.list`` or ``commit.list`` is listed as a known issue.
 
 What the bench does not check
 -----------------------------
