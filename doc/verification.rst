@@ -1957,9 +1957,9 @@ Tests
        corrections
    * - ``reset_offsets_frame``
      - pending corrections and a strobe at edge f, with the reset at -0.9,
-       -0.1, 0.1, 1.0, 1.9, 2.1, 3.0, 3.9 and 5.0 ns from f, so that it falls
+       -0.1, 0.1, 1.2, 1.9, 2.1, 3.2, 3.9 and 5.2 ns from f, so that it falls
        around the edge that samples the strobe and around the apply at
-       f + 1. The values at the fall must be the codes from before for a
+       f + 1, never on a falling edge, where the bench drives its inputs. The values at the fall must be the codes from before for a
        reset before f + 1, and the applied codes with ``corr_update_o``
        high for a reset after it
 

@@ -730,9 +730,10 @@ endtask
 
 // Reset around the edge f that samples the strobe and around the edge
 // f + 1 at which the frame start acts and applies pending corrections.
-// Offsets are from edge f.
+// Offsets are from edge f. None falls on a falling clock edge, where the
+// bench drives its inputs and Verilator orders the reset differently.
 task automatic t_reset_offsets_frame();
-  realtime offsets[9] = '{-0.9, -0.1, 0.1, 1.0, 1.9, 2.1, 3.0, 3.9, 5.0};
+  realtime offsets[9] = '{-0.9, -0.1, 0.1, 1.2, 1.9, 2.1, 3.2, 3.9, 5.2};
   imf_cpc_cfg_t c;
   logic [CpcCodesW-1:0] shown;
   logic [CpcCodesW-1:0] pend;
