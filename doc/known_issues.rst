@@ -120,15 +120,15 @@ Targets and checks
        630 lines that are neither blank nor comments, declarations and
        assertion tails included, and were not split further.
    * - Cascade engine sign-off
-     - ``make equiv TOP=imf_cpc_top`` ended with no answer within its budget
-       of 3,600 s: the checker found no relation between the registers and
-       left 708 registers of the reference without a partner. The routed
-       netlist's proof inside ``make pnr TOP=imf_cpc_top`` was stopped after
-       10 minutes, so ``make pnr`` of the engine fails at that step although
-       its layout passes at both corners. The checker's suggestion to choose
-       the values of the registers without reset after the reset, which
-       would weaken the claim, was not tried, and no unit-by-unit proof was
-       run. The netlist and the routed netlist pass ``smoke`` and the
+     - ``make equiv TOP=imf_cpc_top`` ends with no answer within its budget
+       of 3,600 s: the checker finds no relation between the registers and
+       leaves 708 registers of the reference without a partner. The routed
+       netlist's proof inside ``make pnr TOP=imf_cpc_top`` ends the same
+       way, so ``make pnr`` of the engine fails at that step although its
+       layout passes at both corners. The checker's suggestion to choose the
+       values of the registers without reset after the reset, which would
+       weaken the claim, was not tried, and no unit-by-unit proof was run.
+       The netlist and the routed netlist pass ``smoke`` and the
        unknown-state check.
    * - Cascade engine proofs
      - ``imf_cpc_count`` assumes that ``run_done_i`` comes only in the solve

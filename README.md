@@ -354,11 +354,11 @@ recommended settings (the reset values).
 | Worst slack before buffering, slow corner | no negative slack at 2,083 ps | +79.0 ps (`u_solve.u_list.wrap_bank_q[0]` to `u_solve.u_list.sum_q[350]`, the list sums of `imf_cpc_solve`) | `synth TOP=imf_cpc_top` |
 | Worst slack of each unit alone, slow corner, before buffering | | `imf_cpc_solve` +34.2 ps, `imf_cpc_track` +78.1 ps (from its `run_i` port, with the unit's port budget), `imf_cpc_corr` +92.6 ps, `imf_cpc_ctrl` +204.8 ps, `imf_cpc_regs` +623.4 ps | `synth-unit UNIT=<unit>` for each of the five units |
 | Cells after synthesis | | 71,676 cells, 16,954 registers, 2 RAM macros (256 x 128, 256 x 64) | `synth TOP=imf_cpc_top` |
-| Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2); the search found no relation between the registers and left 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
+| Netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2, the search for a register relation ended at 3,129 s), 708 registers of the reference without a partner | `equiv TOP=imf_cpc_top` |
 | Netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim TOP=imf_cpc_top` |
 | Layout, whole block | every net routed, no DRC violation | 83,702 cells with buffers, 13,943 um2, utilization 42.7%, every net routed, 0 router DRC violations | `pnr TOP=imf_cpc_top` |
 | Setup and hold after layout, 480 MHz | no negative slack at either corner | slow corner: setup +310.9 ps, hold +60.3 ps; fast corner: setup +931.8 ps, hold +9.9 ps | `pnr TOP=imf_cpc_top` |
-| Routed netlist equal to RTL | proved | not measured: the proof was stopped after 10 minutes, once the proof of the synthesized netlist had ended with no answer | `pnr TOP=imf_cpc_top` |
+| Routed netlist equal to RTL | proved | missed: no answer within the budget of 3,600 s (exit 2, 3,144 s), as for the synthesized netlist | `pnr TOP=imf_cpc_top` |
 | Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
 
 The engine's synthesis, layout and sign-off rows were measured on the release
