@@ -289,8 +289,8 @@ the other units, whose RTL has not changed, come from release 1.2.
 | CORDIC phase error | at most 3 LSB over 100,000 vectors above 1/64 of full scale | worst 1.05 LSB | `test` (`unit/mon/cordic`) |
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
 | Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 11 seeds of 128 random frames each | `test` |
-| Line coverage of its RTL | 90% | 99.0% (1,293 of 1,306) | `coverage` |
-| Branch coverage of its RTL | 90% | 99.8% (649 of 650) | `coverage` |
+| Line coverage of its RTL | 90% | 99.0% (1,294 of 1,307) | `coverage` |
+| Branch coverage of its RTL | 90% | 99.7% (658 of 660) | `coverage` |
 | Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
