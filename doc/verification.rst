@@ -1989,10 +1989,10 @@ list of ``dv/cpc/`` on it and merges its data apart from the other blocks'.
      - Result (``cpc.list`` and ``cov.list``)
    * - Lines of ``rtl/imf_cpc_*.sv``
      - 90 %
-     - 99.7 % (627 of 629)
+     - 99.7 % (628 of 630)
    * - Branches of ``rtl/imf_cpc_*.sv``
      - 90 %
-     - 100.0 % (416 of 416)
+     - 100.0 % (418 of 418)
    * - Covergroup bins of ``dv/cpc/imf_cpc_tb_cov.svh``
      - every one
      - 70 of 70, none excluded
@@ -2008,7 +2008,7 @@ lines of a function that runs, so no row can tell them apart and they stay
 counted as missed. The default arm of the run state in ``imf_cpc_ctrl``
 covers the fourth encoding of a two-bit register that holds three states,
 which no transition enters. Without any exclusion the figures are 92.8 %
-of lines (628 of 677) and 99.5 % of branches (416 of 418).
+of lines (629 of 678) and 99.5 % of branches (418 of 420).
 
 The figures above come from the merged data of the 40 runs of ``cpc.list``
 and ``cov.list`` in the coverage build, which is what ``make coverage`` runs

@@ -346,8 +346,8 @@ recommended settings (the reset values).
 | Faults | a dead transceiver, a clipping stream and a reflector moving radially at 5 cm/s flagged in the run where they occur, no correction changed on a faulted channel or in a failed or rejected run | each flagged in its run (transceiver 2 faulted, receiver 5 clipped and faulted, motion 6.9 degrees failing the run), corrections checked on every clock against the model | `test` (`cpc/scene_faults`, `cpc/c2_motion`, `cpc/c6_dead_recovered`, `cpc/c7_dead_reference`) |
 | Solve latency | at most 4,096 clocks | 1,659 clocks from the closing window's last measured set to the result edge, every transmitter enabled | `test` |
 | Outputs and registers against the model | every matrix word (through the channel results), channel phase, estimate, fault, filter, output code and register | equal in every run of `dv/cpc`, `dv/cpc_joint` and the unit benches | `test` |
-| Line coverage of its RTL | 90% | 99.7% (627 of 629), with elaboration-only functions and one unreachable state arm excluded; 92.8% without exclusions | `coverage` |
-| Branch coverage of its RTL | 90% | 100.0% (416 of 416) | `coverage` |
+| Line coverage of its RTL | 90% | 99.7% (628 of 630), with elaboration-only functions and one unreachable state arm excluded; 92.8% without exclusions | `coverage` |
+| Branch coverage of its RTL | 90% | 100.0% (418 of 418) | `coverage` |
 | Cover points | every covergroup bin of the test plan | 70 of 70 covergroup bins: run outcomes, fault kinds per transceiver, window fates, `tx_sign` and `tx_applied`, bus errors, and every meeting of requests that the specification orders | `coverage` |
 | Mutants | 30, at most 2 waived in all | 28 killed, 1 proved equivalent, 1 waived with its reason (see `dv/mutants/README.rst`) | `mutants` |
 | Proofs | windows counted exactly `chirps` times and one closing window per run, flush and solve never on the matrix at once, corrections changing only after a frame start, APB handshake | 4 of 4 proved by k-induction at full size, the second under stated assumptions on its inputs (see `doc/formal.rst`) | `formal` |
