@@ -179,7 +179,10 @@ Targets and checks
        test places a commit there. The model also reads ``arm`` as clear at
        every clock of the first output cycle after the last counted frame,
        where a read that returns values two clocks old can still show it
-       set, and the tests keep their reads out of that cycle. The tests of
+       set, and the tests keep their reads out of that cycle. No test writes
+       a commit that reaches its apply in a frame's last output cycle, where
+       the sequencer keeps it waiting, so that arm of ``imf_seq`` is the one
+       branch of the sequencer that coverage misses. The tests of
        the commit held by a sync in a frame's tail use the pin source. For
        the trigger source only the assertion ``EventBusyKept_A`` in
        ``imf_seq`` checks the same rule, in every run.

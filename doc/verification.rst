@@ -1102,10 +1102,10 @@ other lists miss.
      - Result
    * - Lines of the chirp controller's files of ``rtl/``
      - 90 %
-     - 99.0 % (1,278 of 1,291)
+     - 99.0 % (1,294 of 1,307)
    * - Branches of the chirp controller's files of ``rtl/``
      - 90 %
-     - 99.8 % (641 of 642)
+     - 99.7 % (658 of 660)
    * - Cover points of ``rtl/``
      - every one
      - 2 of 2
@@ -1137,6 +1137,10 @@ reachable point that shares its line with an unreachable one goes with it.
        as one before the sequencer and the engine see them, the pending commit
        is clear in the clock after it applies, and a pass of at most 255
        chirps of 65,535 cycles cannot fill the 24-bit sample counts
+
+The two missed branches are the ``cond_then`` arm at line 529 of
+``imf_cal.sv`` and the arm of ``imf_seq.sv`` that keeps a commit waiting
+through a frame's last output cycle, which no test places a commit in.
 
 Some unreachable lines are left in the figures because their text is the
 same as a reachable line's: the default arm's ``bus_done`` in ``imf_pd`` and
