@@ -107,10 +107,10 @@ Targets and checks
        not find the invariant that ties the two counters (see
        ``dv/mutants/README.rst``).
    * - CI time
-     - ``.ci/run`` on a clean clone with an empty environment took 17
-       minutes 31 s on 6 of the 8 cores of this machine and 47 minutes 7 s
-       held to 2 cores, the two runs side by side for the first 19 minutes.
-       A run on all 8 idle cores was not timed. The coverage build leaves
+     - ``.ci/run`` on a clean clone with an empty environment took 16
+       minutes 53 s on the 8 cores of this machine. Held to 2 cores it took
+       47 minutes 7 s on release 1.2, sharing the machine with another run
+       for its first 19 minutes, and was not timed again. The coverage build leaves
        out runs that add no counted point (12 seeds of ``random_regress``
        and the engine's scene tests), which ``verification.rst`` justifies
        point by point for today's stimulus. A change of that stimulus needs

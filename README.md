@@ -249,8 +249,8 @@ other runs add no point that the coverage check counts
 
 | CI figure | Target | Result | Make target |
 |---|---|---|---|
-| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | met: 17 minutes 31 s on 6 of the 8 cores (`taskset -c 2-7`) while a 2-core run held the other two, 582 passed, 0 failed; the longest stage was `test` (17.5 minutes), then `coverage-chirp` (15.5) | `ci` |
-| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | met: 47 minutes 7 s, 582 passed, 0 failed, sharing the machine with the 6-core run for its first 19 minutes | `ci` |
+| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | met: 16 minutes 53 s on all 8 cores, 616 passed, 0 failed; the longest stages were `coverage-cpc` (16.9 minutes) and `test` (16.4) | `ci` |
+| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | met on release 1.2: 47 minutes 7 s, 582 passed, 0 failed, sharing the machine with a 6-core run for its first 19 minutes; not measured again on release 1.2.1 | `ci` |
 
 `synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
 controller, the interference block with `TOP=imf_ifm_top`, or the cascade
