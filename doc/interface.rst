@@ -266,16 +266,19 @@ P is the cycle that contains the edge at which the write completes. The
 latency is the same for every frame and on every chip that shares the strobe.
 
 ``FRAME_COUNT.count`` frames run, each started by its own sync event, counted
-from the write that sets ``arm``. ``CTRL.arm`` clears when the last of them
-ends in the output timeline, so an event seen at the first edge of the next
-output cycle or later finds ``arm`` clear. A count of zero runs frames until ``arm`` is
-cleared by software. Clearing ``arm`` lets a running frame finish and then
-stops. Writing 1 to ``arm`` while it is set changes nothing.
+from the write that sets ``arm``. ``CTRL.arm`` clears at the edge that
+starts the last clock of the last of them in the output timeline, so a read
+whose setup edge is that edge or later shows it clear. An event seen at the
+first edge of the next output cycle or later finds it clear, unless a write
+that completes at or before the event's edge sets it again. A count of zero
+runs frames until ``arm`` is cleared by software. Clearing ``arm`` lets a
+running frame finish and then stops. Writing 1 to ``arm`` while it is set
+changes nothing.
 
 A commit can lower the count to the number of frames started since ``arm``
 was set, the running frame included, or below it. The frame that is busy when
-the commit is applied is then the last, and ``arm`` clears at its end in the
-output timeline. When no frame is busy, the next frame is the last. A commit
+the commit is applied is then the last, and ``arm`` clears with it as above.
+When no frame is busy, the next frame is the last. A commit
 written less than 6 PFD cycles before a frame ends in the output timeline may
 make that frame or the next one the last.
 
