@@ -1321,12 +1321,12 @@ Detection
 ~~~~~~~~~
 
 Every stream s is judged alone. For set n of a window, with x[n] the sample,
-the difference is d = x[n] - x[n-1] and its magnitude a = |d| (17 bits). The
+the difference is d = x[n] - x[n-1] and its magnitude a = abs(d) (17 bits). The
 raw flag is
 
     r = clip or (n >= 1 and a > ``floor`` and a x 2^10 > k x R8)
 
-where clip is |x[n]| >= ``clip`` (with |-32768| = 32768), k is
+where clip is abs(x[n]) >= ``clip`` (with abs(-32768) = 32768), k is
 ``THRESH.k`` with two fraction bits, and R8 = floor(R / 2^15) is the
 stream's reference level truncated to 8 fraction bits.
 
@@ -1998,8 +1998,9 @@ Corrections and frames
 
 The engine takes ``frame_start_i`` into one register and acts on it one edge
 later: when ``frame_start_i`` is high at edge f, the frame start *acts* at
-edge f + 1. In this part and in `Concurrent requests`_, ``frame_start_i`` at
-an edge means a frame start that acts at that edge. Outside reset,
+edge f + 1. In this part and in
+`Concurrent requests <cpc-concurrent-requests_>`__, ``frame_start_i`` at an
+edge means a frame start that acts at that edge. Outside reset,
 ``tx_offset_o``, ``rx_phase_o`` and ``corr_update_o`` change only at an edge
 at which a frame start acts. At such an edge a, the engine
 
@@ -2114,6 +2115,8 @@ register value that the write would leave. A write with ``pstrb_i`` = 0 to a
 writable register changes nothing and succeeds. Reserved bits read 0 and are
 ignored on writes. An access phase whose setup phase came before a reset is
 not answered.
+
+.. _cpc-concurrent-requests:
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
