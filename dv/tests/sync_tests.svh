@@ -7,6 +7,7 @@ task automatic sync_test_dispatch(input string name, output bit found);
     "trigger_after_last_frame": sync_test_trigger_after_last_frame();
     "count_lowered_after_last_frame": sync_test_count_lowered();
     "sync_high_reset_release": sync_test_reset_release();
+    "arm_read_after_last_frame": sync_test_arm_read();
     default: found = 1'b0;
   endcase
 endtask
@@ -341,4 +342,132 @@ task automatic sync_test_reset_release();
       sync_expect_start($sformatf("%s, sync after the release", what), sync_cycle);
       sync_expect_state($sformatf("%s, frame after the release", what), 1'b0, 1'b0);
     end
+endtask
+
+// Setup and completing edges of every transfer, taken from the pins
+longint unsigned sync_setup_clk = 0;
+longint unsigned sync_done_clk = 0;
+
+always @(posedge clk) begin
+  bit setup;
+  bit done;
+  setup = rst_n && psel === 1'b1 && penable === 1'b0;
+  done  = rst_n && psel === 1'b1 && penable === 1'b1 && pready === 1'b1;
+  #1;
+  if (setup) sync_setup_clk = clk_count;
+  if (done) sync_done_clk = clk_count;
+end
+
+// Start a read whose setup edge is the chosen clock
+task automatic sync_read_at_clock(input logic [ApbAddrW-1:0] addr, input longint unsigned setup,
+                                  output logic [31:0] value);
+  @(negedge clk);
+  while (clk_count + 1 < setup) @(negedge clk);
+  if (clk_count + 1 != setup) tb_error($sformatf("read setup edge %0d already passed", setup));
+  apb_setup_now = 1'b1;
+  apb_read(addr, value);
+endtask
+
+// Offset from E with its sign
+function automatic string signed_text(longint offset);
+  return offset < 0 ? $sformatf("-%0d", -offset) : $sformatf("+%0d", offset);
+endfunction
+
+// Spec failures and reads that disagree with the model, over all runs
+int unsigned sync_spec_fails = 0;
+int unsigned sync_model_misses = 0;
+
+// One frame run, a single read of addr with its setup edge at E + offset
+task automatic sync_arm_read_case(logic [ApbAddrW-1:0] addr, int offset, int unsigned count,
+                                  bit trigger_source);
+  longint sync_cycle;
+  longint end_cycle;
+  longint unsigned edge_e;
+  longint unsigned setup;
+  logic [31:0] value;
+  logic [31:0] ctrl_arm;
+  bit arm_expected;
+  bit spec_ok;
+  bit model_ok;
+  string what;
+  sync_fresh_start(count);
+
+  // Run the counted frames
+  if (trigger_source) begin
+    apb_write(RegCtrl, SyncCtrlArmSource);
+    for (int f = 0; f < count; f++) begin
+      sync_trigger(sync_cycle);
+      if (f < count - 1) wait_frames_done(2_000);
+    end
+  end else begin
+    arm();
+    for (int f = 0; f < count; f++) begin
+      sync_edge(f % ClocksPerPfd);
+      sync_cycle = last_sync_pfd;
+      sync_frames++;
+      if (f < count - 1) wait_frames_done(2_000);
+    end
+  end
+  end_cycle = sync_frame_end(sync_cycle);
+
+  // Place E at the PFD edge of the cycle after the last output cycle
+  @(negedge clk);
+  edge_e = pfd_edge_clk + ClocksPerPfd * longint'(end_cycle + 1 - current_cycle);
+  setup = longint'(edge_e) + offset;
+  sync_read_at_clock(addr, setup, value);
+
+  what = $sformatf("%s, FRAME_COUNT %0d, %s read at s = E%s", trigger_source ? "trigger" : "pin",
+                   count, addr == RegCtrl ? "CTRL" : "STATUS", signed_text(offset));
+
+  // Check the edges on the pins
+  if (sync_setup_clk != setup)
+    tb_error($sformatf("%s: setup seen at clock %0d, aimed at %0d", what, sync_setup_clk, setup));
+  if (sync_done_clk != apb_last_clk)
+    tb_error($sformatf("%s: completion seen at clock %0d, driver at %0d", what, sync_done_clk,
+                       apb_last_clk));
+  if (sync_done_clk != setup + 2)
+    tb_error($sformatf("%s: completed at s + %0d", what, longint'(sync_done_clk) - longint'(setup)));
+
+  // Check the value against the sentence under test
+  arm_expected = offset <= -2;
+  spec_ok = value[0] === arm_expected;
+  if (addr == RegStatus && offset == -1) spec_ok = value === 32'h28;
+  model_ok = ((value ^ apb_pred_rdata) & apb_pred_rmask) == 0;
+  $display("  PROBE %s count %0d %s s=E%s value 0x%02h done=E%s model 0x%02h mask 0x%02h %s %s",
+           trigger_source ? "trigger" : "pin", count, addr == RegCtrl ? "CTRL" : "STATUS",
+           signed_text(offset), value, signed_text(longint'(sync_done_clk) - longint'(edge_e)),
+           apb_pred_rdata, apb_pred_rmask, spec_ok ? "spec-pass" : "spec-FAIL",
+           model_ok ? "model-agrees" : "model-MISPREDICTS");
+  if (!model_ok) sync_model_misses++;
+  if (!spec_ok) begin
+    sync_spec_fails++;
+    if (addr == RegStatus && offset == -1)
+      tb_error($sformatf("%s: STATUS 0x%0h, expected 0x28", what, value));
+    else
+      tb_error($sformatf("%s: arm reads %b, expected %b", what, value[0], arm_expected));
+  end
+
+  // Check that E followed the last output cycle
+  wait_frames_done(2_000);
+  wait_pfd(20);
+  sync_expect_start(what, sync_cycle);
+  if (model.out_busy_end != end_cycle)
+    tb_error($sformatf("%s: model ends the frame with cycle %0d, expected %0d", what,
+                       model.out_busy_end, end_cycle));
+  sync_expect_no_start(what, end_cycle);
+  apb_read(RegCtrl, ctrl_arm);
+  if (ctrl_arm[0] !== 1'b0) tb_error($sformatf("%s: arm still set after the frame", what));
+endtask
+
+// Reads of CTRL and STATUS with setup edges from E - 4 to E + 1 after the last counted frame
+task automatic sync_test_arm_read();
+  set_watchdog(2_000_000);
+  $display("arm read after last frame: one read per frame run, setup edge s relative to E");
+  for (int source = 1; source >= 0; source--)
+    for (int count = 1; count <= 2; count++)
+      for (int reg_index = 0; reg_index < 2; reg_index++)
+        for (int offset = -4; offset <= 1; offset++)
+          sync_arm_read_case(reg_index == 0 ? RegCtrl : RegStatus, offset, count, source[0]);
+  $display("arm read after last frame: %0d spec failures, %0d reads the model mispredicts",
+           sync_spec_fails, sync_model_misses);
 endtask
