@@ -527,7 +527,8 @@ case that fails on the release 1.2 RTL.
      - high
      - The sequencer registers the clear in the frame's last output cycle,
        so every event from the next cycle on finds ``arm`` clear. A write
-       that sets ``arm`` at that edge wins and starts a new count
+       that sets ``arm`` without ``commit`` and completes at that edge keeps
+       it set and starts a new count
      - ``sync_after_last_frame``, ``trigger_after_last_frame``,
        ``count_lowered_after_last_frame``, ``arm_end_sync``
    * - A sync event in the tail of a frame, after its lead end, is refused,

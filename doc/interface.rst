@@ -827,6 +827,10 @@ APB behaviour
 
 Every access takes at least one wait state: ``pready_o`` is low in the first
 clock of the access phase. Register accesses complete in the second clock.
+With the setup edge s of an access (the edge that samples ``psel_i`` high and
+``penable_i`` low), a register access completes at edge s + 2. A read returns
+the registers as they stand after edge s, and a write changes them at edge
+s + 1.
 Table reads and writes, and writes to ``PD_SWAP``, complete within 12 clocks.
 
 An access ends with PSLVERR and changes nothing when it:
@@ -872,9 +876,17 @@ Concurrent requests
      - commit applied first, then armed
    * - a unit setting a flag and a bus write clearing it in one clock
      - the flag stays set
-   * - the end of the last counted frame clearing ``arm``, and a write or
-       commit apply setting it at the first edge of the next output cycle
-     - ``arm`` is set, and ``FRAME_COUNT`` counts again from that write
+   * - the ``arm`` clear after the last counted frame, and a write that sets
+       ``arm`` without ``commit`` and completes at the first edge of the next
+       output cycle
+     - ``arm`` stays set, and ``FRAME_COUNT`` counts again from that write
+   * - ``arm`` and ``commit`` written together while the last counted frame
+       runs
+     - a commit applied before the frame ends in the output timeline leaves
+       ``arm`` set, and it clears with the frame. A commit applied after
+       that end sets ``arm`` again, and ``FRAME_COUNT`` counts again from
+       the apply. A write less than 6 PFD cycles before the frame ends may
+       take either outcome.
    * - ``arm`` cleared while a frame runs
      - the frame finishes, no further frame starts
    * - ``CTRL.commit`` written while a commit is pending

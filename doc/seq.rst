@@ -164,8 +164,9 @@ started under the current arm. If the count is reached while a frame is busy
 in the output timeline, that frame becomes the last.
 
 The last frame's clear is sent early, so that every event seen from the first
-edge of the next output cycle on already finds ``arm_i`` clear. With E the PFD
-edge that follows the frame's last output cycle, the clear runs as follows:
+edge of the next output cycle on finds ``arm_i`` clear until a write sets it
+again. With E the PFD edge that follows the frame's last output cycle, the
+clear runs as follows:
 
 .. list-table::
    :header-rows: 1
@@ -176,17 +177,22 @@ edge that follows the frame's last output cycle, the clear runs as follows:
      - ``arm_clear_o`` is registered from ``out_rec_i.frame_end`` and the
        one-clock delay of the strobe, so no path starts at ``pfd_stb_i``
    * - E - 1
-     - ``imf_regs_ctrl`` clears ``arm``, and the sequencer restarts its count
+     - ``imf_regs_ctrl`` clears ``arm``, and the sequencer restarts its count.
+       A ``CTRL`` or ``STATUS`` read whose setup edge is E - 1 or later shows
+       it clear
    * - E
-     - ``arm_i`` reads clear, for a trigger seen at E and for a pin edge
-       sampled at E alike
+     - a pin edge sampled at E finds ``arm_i`` clear, and so does a trigger
+       seen at E unless its own write sets ``arm``
 
-``imf_regs_ctrl`` takes a ``CTRL`` write in the clock before the edge at which
-it completes. A write that completes at E therefore meets the clear in one
-clock and wins, so a write that sets ``arm`` again keeps it set and starts a
-new count. The sequencer restarts the count at every clear, because after
-such a write ``arm_i`` never reads low. A write that completes at E - 1 or
-earlier finds ``arm`` still set, changes nothing, and is followed by the clear.
+``imf_regs_ctrl`` takes a ``CTRL`` write at the edge before the one at which
+it completes. A write that completes at E therefore meets the clear at E - 1
+and wins, so a write that sets ``arm`` without ``commit`` keeps it set and
+starts a new count. The sequencer restarts the count at every clear, because
+after such a write ``arm_i`` never reads low. A write that sets ``arm`` and
+``commit`` lets the clear through and sets ``arm`` again at the apply, which
+never falls in the clock of the clear because the apply waits out
+``out_rec_i.frame_end``. A write that completes at E - 1 or earlier finds
+``arm`` still set, changes nothing, and is followed by the clear.
 
 Commit sequence
 ---------------
