@@ -30,6 +30,12 @@ Tests kept while they fail
        assertion ``ReadDataInTime`` fires and the written words are wrong, as
        expected for a request outside the interface. It stays in the list as
        a failing run because it was written as a test of the engine.
+   * - ``arm_read_after_last_frame`` (``dv/tests/sync.list``)
+     - The design returns every one of the 48 reads as the specification
+       gives it, but the model predicts ``arm`` clear for the 8 reads that
+       complete at the first edge after the last counted frame (see "Chirp
+       controller bench" below), and the bench fails a run on every read
+       that disagrees with the model.
 
 Targets and checks
 ------------------
@@ -43,15 +49,19 @@ Targets and checks
    * - Layout
      - ``make pnr`` lays out each block whole (about 67,000 cells after
        synthesis for the chirp controller, 33,000 for the interference block
-       with ``TOP=imf_ifm_top``), not unit by unit, because the router
-       completes each in under 10 minutes. The RAM macros' timing libraries carry one set
-       of figures, which both corners use. The router's own check is the only
-       DRC, because the platform has no sign-off deck for ASAP7, and no LVS
-       was run.
+       with ``TOP=imf_ifm_top`` and 72,000 for the cascade engine with
+       ``TOP=imf_cpc_top``), not unit by unit, because the router completes
+       each within the times that ``tools/README.rst`` gives. The RAM
+       macros' timing libraries carry one set of figures, which both corners
+       use. The router's own check is the only DRC, because the platform has
+       no sign-off deck for ASAP7, and no LVS was run.
    * - Routed-netlist sign-off
-     - ``make pnr`` proves the routed netlist of each block equal to the RTL
-       from reset, and ``make gatesim-routed`` runs a test and the
-       unknown-state check on it. Simulation with cell delays was not run.
+     - ``make pnr`` proves the routed netlist of the chirp controller and of
+       the interference block equal to the RTL from reset. The cascade
+       engine's proof ends with no answer (see "Cascade engine sign-off").
+       ``make gatesim-routed`` runs a test and the unknown-state check on
+       the routed netlist of each block. Simulation with cell delays was not
+       run.
    * - Synthesis margin
      - ``make synth`` shows no negative slack before buffering. The worst
        path of the chirp controller keeps +57.9 ps (the mean divider of
@@ -76,8 +86,9 @@ Targets and checks
        cycles to spare.
    * - Calibration with a K of 1
      - With one chirp per pass every update learns the noise of one chirp,
-       so the error wanders from chirp to chirp by about 10 kHz. The
-       recipe's K of 8 averages it out.
+       so the error wanders from chirp to chirp. No test measures the
+       residual error with a K of 1, so the size of that wander is not
+       known. The recipe's K of 8 averages it out.
    * - Proofs
      - The progress proof of ``imf_cal`` bounds the stages from the K-th
        ramp end to the report, but not the drain of the accumulator
@@ -100,8 +111,8 @@ Targets and checks
        block M56 is waived: it moves the capture of a set's fields in the
        mask from the last flag beat to the one before, which carries the same
        fields, so no test can tell the two apart. It was not proved
-       equivalent with eqy, because the equivalence holds only for the beats
-       that the detection lanes send. In the cascade engine M87 is proved
+       equivalent by ``dv/mutants/equiv.sh``, because the equivalence holds
+       only for the beats that the detection lanes send. In the cascade engine M87 is proved
        equivalent and M99 is waived: it changes the value of a counter that
        is only tested for zero in one state, and the proof by induction did
        not find the invariant that ties the two counters (see
@@ -116,9 +127,10 @@ Targets and checks
        point by point for today's stimulus. A change of that stimulus needs
        the comparison again.
    * - File sizes
-     - ``imf_seq.sv``, ``imf_cal_acc.sv`` and ``imf_cal.sv`` hold 600 to
-       630 lines that are neither blank nor comments, declarations and
-       assertion tails included, and were not split further.
+     - ``imf_seq.sv``, ``imf_cal_acc.sv``, ``imf_cal.sv`` and
+       ``imf_cpc_regs.sv`` hold 619 to 683 lines that are neither blank nor
+       comments, declarations and assertion tails included, and were not
+       split further.
    * - Cascade engine sign-off
      - ``make equiv TOP=imf_cpc_top`` ends with no answer within its budget
        of 3,600 s: the checker finds no relation between the registers and
@@ -158,15 +170,15 @@ Targets and checks
        timing rework of ``imf_cpc_corr`` (digit products and read-ahead of
        the stored sums) was not proved equivalent to the first version; its
        unit bench and the engine's tests check it. The solve needs 1,659
-       clocks against about 1,300 in the plan, within the 4,096 the
-       specification allows, because pass 3 does not overlap a row's
-       residual sweep with the next row's reads.
+       clocks, within the 4,096 the specification allows, because pass 3
+       does not overlap a row's residual sweep with the next row's reads.
    * - Benches
      - The joint benches and the engine's bench repeat the APB access tasks
        and clock generation of the older benches instead of sharing an
        include. The bench files are not formatted with Verible, because
        ``make lint`` checks ``rtl/`` only, and slang, which ``make lint``
-       runs on the RTL builds, reports errors in two bench files
+       runs on the RTL builds, reports errors in two bench files when given
+       the simulator's timescale
        (``dv/cpc/imf_cpc_model_pkg.sv`` uses two names before their
        declaration, ``dv/ifm/imf_ifm_tb_cov.svh`` declares one name twice)
        that the simulator and Verilator accept.
@@ -176,11 +188,16 @@ Targets and checks
        that lowers ``FRAME_COUNT`` and is written less than 6 PFD cycles
        before a frame ends in the output timeline may make that frame or the
        next one the last, and the model takes only the first outcome. No
-       test places a commit there. The model also reads ``arm`` as clear at
-       every clock of the first output cycle after the last counted frame,
-       where a read that returns values two clocks old can still show it
-       set, and the tests keep their reads out of that cycle. No test writes
-       a commit that reaches its apply in a frame's last output cycle, where
+       test places a commit there. The model clears ``arm`` at the first
+       edge E after the last counted frame, one clock after the design, and answers
+       reads from the state at their completing edge. It therefore predicts
+       ``arm`` clear for a ``CTRL`` or ``STATUS`` read that completes at E
+       (setup edge E - 2), where the design shows it set as the
+       specification requires, and ``STATUS`` bit 3 clear for reads that
+       complete at E and E + 1, where the design shows it set. The bench
+       compares only bit 0 of ``STATUS`` there. ``arm_read_after_last_frame``
+       fails on the reads of the first kind, and the other tests keep their
+       reads out of that cycle. No test writes a commit that reaches its apply in a frame's last output cycle, where
        the sequencer keeps it waiting, so that arm of ``imf_seq`` is the one
        branch of the sequencer that coverage misses. The tests of
        the commit held by a sync in a frame's tail use the pin source. For

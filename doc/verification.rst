@@ -94,13 +94,12 @@ start of lead cycle L toggles at the second edge of L. The model keeps the old
 edge of L + 1 and for a bank write that completes at or before that edge, so
 both are predicted at every clock.
 
-Arming follows the settled rules. ``FRAME_COUNT`` counts frames from the write
-that sets ``arm``, a write of 1 to ``arm`` while it is set changes nothing, and
-``arm`` clears when the last counted frame ends in the output timeline. The
-model clears it when it steps the first cycle after that end, before it takes
-the sync events and bus writes of that PFD edge. An event at that edge or
-later therefore finds ``arm`` clear, and a write that sets ``arm`` at that edge
-starts a new count. A sync
+Arming follows the specification. The model clears ``arm`` when it steps the
+first cycle after the last counted frame, before it takes the sync events and
+bus writes of that PFD edge, so it gives events the outcome of the
+specification. Its reads are answered from the state at the completing edge,
+so a read that completes at that first edge shows ``arm`` clear in the model
+and set in the design (see the known issues). A sync
 while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
 not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
 after that end, and so does an idle commit written less than 4 cycles after
@@ -384,13 +383,14 @@ Sync events at frame and reset boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/tests/sync.list`` holds the tests of events at the end of the last
-counted frame and of ``sync_i`` held high across the reset release. Every
-case of the first three starts from a reset and a commit of one entry of the
-shortest chirp (136 PFD cycles) with one loop. A first event in cycle P then
-gives its first chirp start in cycle P + 12 and ends its last return with
-cycle P + 147. Besides the scoreboards, each case reads ``FRAME_CTR``,
-``CTRL`` and ``FLAGS`` and compares them, the first chirp start and the count
-of ``frame_start_o`` strobes with values that the test counts itself.
+counted frame and of ``sync_i`` held high across the reset release. Every case
+of the first three and of ``arm_read_after_last_frame`` starts from a reset
+and a commit of one entry of the shortest chirp (136 PFD cycles) with one
+loop. A first event in cycle P then gives its first chirp start in cycle P +
+12 and ends its last return with cycle P + 147. Besides the scoreboards, each
+case of the first three reads ``FRAME_CTR``, ``CTRL`` and ``FLAGS`` and
+compares them, the first chirp start and the count of ``frame_start_o``
+strobes with values that the test counts itself.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +428,17 @@ of ``frame_start_o`` strobes with values that the test counts itself.
        time. Entry 0 of both chirp and both phase-code tables is written
        before each reset, so that the fetch of that early commit reads known
        words in four-state simulation.
+   * - ``arm_read_after_last_frame``
+     - FRAME_COUNT 1 and 2, with the trigger and with the pin source. With E
+       the first PFD edge after the last output cycle of the last counted
+       frame, each frame run takes one read of ``CTRL`` or ``STATUS`` whose
+       setup edge s is one of the clocks E - 4 to E + 1, taken from the pins.
+       Every read completes at s + 2, ``arm`` reads 1 up to s = E - 2 and 0
+       from s = E - 1, and ``STATUS`` reads 0x28 at s = E - 1. The test is
+       listed xfail, because the model answers the reads at s = E - 2 with
+       ``arm`` clear (8 of the 48 reads). The test prints how many reads
+       break the specification's clock, and the xfail would hide such a
+       failure too.
 
 Commit and sync at the end of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,9 +453,9 @@ checks the pins and registers against values that the test derives from its
 own configuration:
 
 * a CTRL read completing at edge 2 of L + 9 shows ``arm`` 1 and ``commit``
-  0, and one completing at edge 0 of L + 11 shows ``arm`` 0. Read data two
-  edges old, as the specification gives it for ``PD_STATUS``, then still shows
-  the state after edge 0 of L + 9 and after the output end,
+  0, and one completing at edge 0 of L + 11 shows ``arm`` 0. With read data
+  taken after the setup edge, these show the state after edge 0 of L + 9 and
+  after the output end,
 * the sync-during-frame flag is set exactly when a sync came in the frame's
   tail,
 * FRAME_CTR and the number of ``frame_start_o`` pulses equal the frames run,
@@ -506,8 +517,8 @@ those reads. A commit that lowers ``FRAME_COUNT`` to or below the frames
 already run is stimulated by ``commit_count_lower``,
 ``count_lowered_after_last_frame``, the tests of ``commit.list`` and the
 random regression. A write
-that sets ``arm`` in the clock in which the last counted frame clears it is
-stimulated only by ``trigger_after_last_frame``, together with a trigger.
+that sets ``arm`` and completes at the first edge after the last counted frame
+is stimulated only by ``trigger_after_last_frame``, together with a trigger.
 ``arm_apply`` relies on the apply clock of the first commit being the same in
 every run after reset, which it measures but does not prove.
 
