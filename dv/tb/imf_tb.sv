@@ -440,6 +440,7 @@ module imf_tb;
   `include "tx_tests.svh"
   `include "sync_tests.svh"
   `include "commit_tests.svh"
+  `include "arm_end_tests.svh"
 
   // Summary and verdict
   task automatic finish_test();
@@ -496,6 +497,7 @@ module imf_tb;
     if (!found) tx_test_dispatch(test_name, found);
     if (!found) sync_test_dispatch(test_name, found);
     if (!found) commit_test_dispatch(test_name, found);
+    if (!found) arm_end_test_dispatch(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
