@@ -36,6 +36,15 @@ Tests kept while they fail
        complete at the first edge after the last counted frame (see "Chirp
        controller bench" below), and the bench fails a run on every read
        that disagrees with the model.
+   * - ``arm_end_pin_write`` (``dv/tests/arm_end.list``)
+     - The design starts the frame of a ``sync_i`` edge first seen at the
+       edge at which a write of ``arm`` completes, as the specification
+       requires, and the model predicts no frame.
+   * - ``arm_end_commit_apply`` (``dv/tests/arm_end.list``)
+     - The design meets the specification at every write clock. Where the
+       commit applies after the frame's end, the model predicts ``arm``
+       clear, no frame from the later sync and ``FRAME_CTR`` 1, and its
+       output scoreboards then fail on that frame.
 
 Targets and checks
 ------------------
@@ -197,7 +206,13 @@ Targets and checks
        complete at E and E + 1, where the design shows it set. The bench
        compares only bit 0 of ``STATUS`` there. ``arm_read_after_last_frame``
        fails on the reads of the first kind, and the other tests keep their
-       reads out of that cycle. No test writes a commit that reaches its apply in a frame's last output cycle, where
+       reads out of that cycle. The model takes a rising edge of ``sync_i``
+       before a ``CTRL`` write that completes at the same edge, so it
+       mispredicts an arm write that meets a pin event, at the end of a frame
+       or anywhere else. It also ignores the ``arm`` bit of a write of
+       ``arm`` and ``commit`` made while ``arm`` is set, so it keeps ``arm``
+       clear when that commit applies after the last counted frame has
+       ended. No test writes a commit that reaches its apply in a frame's last output cycle, where
        the sequencer keeps it waiting, so that arm of ``imf_seq`` is the one
        branch of the sequencer that coverage misses. The tests of
        the commit held by a sync in a frame's tail use the pin source. For

@@ -482,6 +482,44 @@ Each test prints every case with what it saw, and the cases that failed.
        output cycle after the frame, 12 cases. The sync must start nothing and
        set no flag.
 
+Arm writes at the end of the last counted frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/arm_end.list`` holds the tests of ``CTRL`` writes that meet the
+``arm`` clear after the last counted frame. Every case starts from a reset
+and a commit of the one-chirp frame of ``sync.list`` with ``FRAME_COUNT`` 1,
+and E is the first PFD edge after the frame's last output cycle. Each case
+checks the first chirp start, ``CTRL.arm`` during and after a frame, the
+sync-during-frame flag and ``FRAME_CTR`` against the specification, and
+prints the model's prediction beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``arm_end_trigger_edges``
+     - Trigger source. A write of 0xB (``arm`` and ``trigger``) or 0xA
+       (``trigger`` alone) completing at E - 1, E, E + 1 or E + 2, 8 cases.
+       At E - 1 both meet the busy frame and set the flag. From E on, 0xB
+       starts a frame 12 cycles after its cycle as the first of a new count,
+       and 0xA starts nothing.
+   * - ``arm_end_pin_write``
+     - Pin source. A rising edge of ``sync_i`` first seen at E, with a write
+       of ``arm`` completing at E, which starts a frame of a new count, or at
+       E + 1, which starts nothing and arms a new count that a later edge
+       uses.
+   * - ``arm_end_commit_apply``
+     - Pin source. A write of ``arm`` and ``commit`` (0x5) completing at each
+       clock from E - 21 to E - 1, and once in the frame's lead timeline. The
+       apply clock is found with one ``CTRL`` read per run, as in
+       ``arm_apply`` (161 runs). A write 18 clocks or more before E must apply
+       before E - 1. An apply before E leaves ``arm`` 0 after the frame and a
+       later sync starts nothing. An apply after E leaves ``arm`` 1, and a
+       later sync starts one frame, after which ``arm`` reads 0 and
+       ``FRAME_CTR`` 2.
+
 Known issues
 ------------
 
@@ -491,7 +529,12 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-No test of ``sync.list`` or ``commit.list`` is listed as a known issue.
+No test of ``commit.list`` is listed as a known issue.
+``arm_read_after_last_frame``, ``arm_end_pin_write`` and
+``arm_end_commit_apply`` are listed as known issues, because the model
+disagrees with the design where the design meets the specification (see
+``known_issues.rst``). Each prints the errors of its own checks apart from
+the model's, and an xfail would hide a failure of those checks too.
 
 What the bench does not check
 -----------------------------
@@ -518,7 +561,8 @@ already run is stimulated by ``commit_count_lower``,
 ``count_lowered_after_last_frame``, the tests of ``commit.list`` and the
 random regression. A write
 that sets ``arm`` and completes at the first edge after the last counted frame
-is stimulated only by ``trigger_after_last_frame``, together with a trigger.
+is stimulated only by ``trigger_after_last_frame`` and the tests of
+``arm_end.list``.
 ``arm_apply`` relies on the apply clock of the first commit being the same in
 every run after reset, which it measures but does not prove.
 
