@@ -51,12 +51,12 @@ Bus timing
 
 The decode runs in the first clock of the access phase, and every register
 write takes effect at the edge that ends that clock. A register read takes its
-data at the same edge, from the registers as they stand in the decode clock. ``pready_o`` rises in the
-following clock, so a register access completes in the second clock of its
-access phase. The one-clock pulses ``trigger_o``, ``park_load_o`` and
-``seed_load_o`` are high in the completing clock. A unit that samples them
-therefore sees the pulse at the edge at which the write completes, together
-with the new register value.
+data at the same edge, from the registers as they stand in the decode clock.
+``pready_o`` rises in the following clock, so a register access completes in
+the second clock of its access phase. The one-clock pulses ``trigger_o``,
+``park_load_o`` and ``seed_load_o`` are high in the completing clock. A unit
+that samples them therefore sees the pulse at the edge at which the write
+completes, together with the new register value.
 
 .. list-table::
    :header-rows: 1

@@ -181,18 +181,19 @@ clear runs as follows:
        A ``CTRL`` or ``STATUS`` read whose setup edge is E - 1 or later shows
        it clear
    * - E
-     - a pin edge sampled at E finds ``arm_i`` clear, and so does a trigger
-       seen at E unless its own write sets ``arm``
+     - a pin edge sampled at E or a trigger seen at E finds ``arm_i``
+       clear, unless a ``CTRL`` write that completes at E sets ``arm``
 
 ``imf_regs_ctrl`` takes a ``CTRL`` write at the edge before the one at which
 it completes. A write that completes at E therefore meets the clear at E - 1
 and wins, so a write that sets ``arm`` without ``commit`` keeps it set and
 starts a new count. The sequencer restarts the count at every clear, because
-after such a write ``arm_i`` never reads low. A write that sets ``arm`` and
+after such a write ``arm_i`` never reads low. Such a write that also sets
 ``commit`` lets the clear through and sets ``arm`` again at the apply, which
 never falls in the clock of the clear because the apply waits out
-``out_rec_i.frame_end``. A write that completes at E - 1 or earlier finds
-``arm`` still set, changes nothing, and is followed by the clear.
+``out_rec_i.frame_end``. A write of ``arm`` without ``commit`` that
+completes at E - 1 or earlier finds ``arm`` still set, changes nothing, and
+is followed by the clear.
 
 Commit sequence
 ---------------
