@@ -12,6 +12,7 @@ package imf_model_pkg;
   localparam int CommitSlack = 8;
   localparam int CalOutsideApply = 4;
   localparam int MonFlagSlack = 4;
+  localparam int RegAccessClocks = 2;
 
   // Word 1 bits of a chirp entry that are not reserved, and the select fields in the 64-bit entry
   localparam bit [31:0] ChirpWord1Mask = (32'(1) << ProfileW) - 1 |
@@ -200,11 +201,20 @@ package imf_model_pkg;
     longint current_clk;
     longint unsigned frames_this_arm;
     longint arm_clear_cycle;
+    longint arm_end_clk;
+    longint pfd_clk;
     longint idle_apply_delay;
     longint idle_apply_clk;
     longint lead_end;
     longint commit_apply_lead;
     longint commit_end_lead;
+
+    // An arm and commit write whose apply may come before or after the arm clear at edge
+    // arm_open_end_clk, with the latest apply clock
+    bit arm_open;
+    bit arm_open_late;
+    longint arm_open_end_clk;
+    longint arm_open_last;
 
     // Tables: two RAMs each, one active and one shadow
     bit [63:0] chirp_ram[2][NumChirps];
@@ -353,11 +363,17 @@ package imf_model_pkg;
       last_commit_clk = -1000;
       frames_this_arm = 0;
       arm_clear_cycle = -1;
+      arm_end_clk = -1000;
+      pfd_clk = -1000;
       idle_apply_delay = -1;
       idle_apply_clk = -1;
       lead_end = -1000;
       commit_apply_lead = -1;
       commit_end_lead = -1000;
+      arm_open = 0;
+      arm_open_late = 0;
+      arm_open_end_clk = -1000;
+      arm_open_last = -1000;
 
       // Mark tables undefined
       foreach (chirp_known[t, j]) chirp_known[t][j] = 0;
@@ -578,8 +594,64 @@ package imf_model_pkg;
       if (!arm) begin
         frames_this_arm = 0;
         arm_clear_cycle = -1;
+        arm_open = 0;
       end
       arm = 1;
+    endfunction
+
+    // Arm as a CTRL write that completes at this edge leaves it, taken before a sync_i event
+    // at the same edge. The commit of that write still waits, so the event's frame runs on the
+    // old configuration.
+    function void arm_write_first(bit [15:0] paddr, bit [31:0] wdata, bit [3:0] strb);
+      if ({paddr[15:2], 2'b00} != RegCtrl || !strb[0]) return;
+      if (!wdata[0]) begin
+        arm = 0;
+        arm_after_commit = 0;
+        arm_clear_cycle = -1;
+        arm_open = 0;
+      end else if (!wdata[2] && config_valid) begin
+        set_arm();
+      end
+    endfunction
+
+    // Arm and output busy as a register read sees them, after its setup edge. The last counted
+    // frame clears arm one clock before the edge at which the model steps past it.
+    function bit arm_at_setup(longint clk);
+      return arm || clk == arm_end_clk;
+    endfunction
+
+    function longint setup_cycle(longint clk, longint cycle);
+      return (clk - RegAccessClocks >= pfd_clk) ? cycle : cycle - 1;
+    endfunction
+
+    // Apply an arm and commit write that was seen to wait past the clear, once its latest
+    // apply clock has passed
+    function void arm_open_settle();
+      if (arm_open && arm_open_late && now_clk > arm_open_last) set_arm();
+    endfunction
+
+    // A CTRL read tells which outcome an open arm and commit write took. A read set up before
+    // the clear edge E - 1 shows arm set either way, and commit clear only after an apply
+    // before the clear.
+    function void ctrl_seen(longint clk, bit [31:0] value);
+      if (!arm_open) return;
+      if (clk - RegAccessClocks < arm_open_end_clk - 1) begin
+        if (!value[2]) arm_open = 0;
+        return;
+      end
+      if (value[0] && value[2]) begin
+        notes.push_back($sformatf("model: CTRL 0x%0h after the arm clear, with a commit pending",
+                                  value));
+      end else if (value[0]) begin
+        set_arm();
+      end else if (value[2]) begin
+        arm_open_late = 1;
+      end else if (arm_open_late) begin
+        notes.push_back("model: CTRL shows an arm and commit write applied before the arm clear after it waited past it");
+        arm_open = 0;
+      end else begin
+        arm_open = 0;
+      end
     endfunction
 
     // Sync event seen in PFD cycle P
@@ -587,6 +659,13 @@ package imf_model_pkg;
     function void sync_event(longint cycle);
       if (cycle == last_event_cycle) return;
       last_event_cycle = cycle;
+
+      // Take arm as modelled when no read has told the outcome of an open arm and commit write
+      arm_open_settle();
+      if (arm_open && !arm_open_late && now_clk > arm_open_end_clk) begin
+        $display("model: arm and commit write applied before or after the arm clear not told apart at a sync event, the earlier taken");
+        arm_open = 0;
+      end
       if (out_busy(cycle)) begin
         flags[FlagSyncFrame] = 1;
         return;
@@ -616,6 +695,8 @@ package imf_model_pkg;
       e = '{phase: PhaseOff, default: 0};
       e.phase = PhaseOff;
       last_lead = lead;
+      pfd_clk = now_clk;
+      arm_open_settle();
 
       // A commit waits CommitGap cycles after the end of the last lead frame
       if (commit_pending && commit_apply_lead >= 0 && lead >= commit_apply_lead) begin
@@ -631,6 +712,7 @@ package imf_model_pkg;
       if (arm_clear_cycle >= 0 && lead >= arm_clear_cycle) begin
         arm = 0;
         arm_clear_cycle = -1;
+        arm_end_clk = now_clk;
       end
 
       // Start the frame
@@ -1384,6 +1466,8 @@ package imf_model_pkg;
       bit [15:0] addr;
       bit [31:0] bytes;
       bit quiet;
+      bit armed;
+      bit out_end_seen;
       addr = {paddr[15:2], 2'b00};
       bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       err = 0;
@@ -1397,6 +1481,9 @@ package imf_model_pkg;
         idle_apply_clk = -1;
         apply_commit();
       end
+      arm_open_settle();
+      armed = arm_at_setup(clk);
+      out_end_seen = out_busy(setup_cycle(clk, cycle));
 
       if (addr < 16'h0100) begin
         case (addr)
@@ -1406,8 +1493,9 @@ package imf_model_pkg;
           end
           RegCtrl: begin
             if (write) write_ctrl(wdata, bytes, clk, cycle);
-            rdata = {28'd0, 1'b0, commit_pending, sync_src, arm};
+            rdata = {28'd0, 1'b0, commit_pending, sync_src, armed};
             if (clk_near_commit()) rmask[2] = 0;
+            if (arm_open && clk > arm_open_end_clk) rmask[0] = 0;
           end
           RegStatus: begin
             err = write;
@@ -1416,12 +1504,16 @@ package imf_model_pkg;
               cal.status.busy,
               config_valid,
               commit_pending,
-              out_busy(cycle),
+              out_end_seen,
               lead_busy(),
-              arm && !out_busy(cycle),
-              arm
+              armed && !out_end_seen,
+              armed
             };
             rmask = quiet ? 32'h0000_0033 : 32'h0000_0001;
+
+            // Compare output busy after a frame, whose output end the model knows exactly
+            if (!lead_busy() && out_busy_end >= 0) rmask[3] = 1;
+            if (arm_open && clk > arm_open_end_clk) rmask = rmask & ~32'h3;
             if (clk_near_commit()) rmask = rmask & ~32'h30;
 
             // Leave arm open until a commit that sets it has surely applied
@@ -1618,16 +1710,27 @@ package imf_model_pkg;
 
     function void write_ctrl(bit [31:0] wdata, bit [31:0] bytes, longint clk, longint cycle);
       bit new_arm;
+      longint end_clk;
       if (!bytes[0]) return;
       sync_src = wdata[1];
       new_arm  = wdata[0];
+
+      // An apply allowed up to 6 PFD cycles after the write may fall after the arm clear that
+      // the last counted frame has scheduled, and then arms a new count
+      end_clk = pfd_clk + (arm_clear_cycle - last_lead) * longint'(ClocksPerPfd);
+      if (wdata[2] && new_arm && arm && arm_clear_cycle >= 0 &&
+          end_clk - clk < 6 * longint'(ClocksPerPfd)) begin
+        arm_open = 1;
+        arm_open_late = 0;
+        arm_open_end_clk = end_clk;
+        arm_open_last = clk + 6 * longint'(ClocksPerPfd);
+      end
+
       if (wdata[2]) begin
         if (!commit_pending) last_commit_clk = clk;
         commit_pending = 1;
-        if (new_arm && !arm) begin
-          arm_after_commit = 1;
-          arm_commit_clk = clk;
-        end
+        if (new_arm) arm_after_commit = 1;
+        if (new_arm && !arm) arm_commit_clk = clk;
         if (!lead_busy() && idle_apply_delay >= 0) begin
           if (idle_apply_clk < 0) idle_apply_clk = clk + idle_apply_delay;
         end else if (!lead_busy() && last_lead < lead_end + CommitGap) begin
@@ -1645,6 +1748,7 @@ package imf_model_pkg;
         arm = 0;
         arm_after_commit = 0;
         arm_clear_cycle = -1;
+        arm_open = 0;
       end
       if (wdata[3] && sync_src) sync_event(cycle);
     endfunction

@@ -229,7 +229,11 @@ module imf_tb;
         model.offset_edge(current_cycle, tx_offset);
         pfd_edge_seen = 1'b1;
       end
-      if (sync_pin && !sync_prev && current_cycle >= 0) model.sync_event(current_cycle);
+      if (sync_pin && !sync_prev && current_cycle >= 0) begin
+        if (apb_fire && apb_fire_write)
+          model.arm_write_first(apb_fire_addr, apb_fire_wdata, apb_fire_strb);
+        model.sync_event(current_cycle);
+      end
       cal_chain_clock(arrival_cycle);
       if (apb_fire) apb_complete();
       while (model.notes.size() > 0) tb_error(model.notes.pop_front());

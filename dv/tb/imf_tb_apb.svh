@@ -118,6 +118,10 @@ task automatic apb_transfer(input bit write, input logic [ApbAddrW-1:0] addr,
              apb_pred_rmask
              ));
   end
+
+  // Tell the model what a CTRL read showed where the specification leaves the arm outcome open
+  if (!write && !seen_err && {addr[ApbAddrW-1:2], 2'b00} == RegCtrl)
+    model.ctrl_seen(longint'(apb_last_clk), seen_rdata);
 endtask
 
 // Transfer request queued to the bus driver
