@@ -30,21 +30,6 @@ Tests kept while they fail
        assertion ``ReadDataInTime`` fires and the written words are wrong, as
        expected for a request outside the interface. It stays in the list as
        a failing run because it was written as a test of the engine.
-   * - ``arm_read_after_last_frame`` (``dv/tests/sync.list``)
-     - The design returns every one of the 48 reads as the specification
-       gives it, but the model predicts ``arm`` clear for the 8 reads that
-       complete at the first edge after the last counted frame (see "Chirp
-       controller bench" below), and the bench fails a run on every read
-       that disagrees with the model.
-   * - ``arm_end_pin_write`` (``dv/tests/arm_end.list``)
-     - The design starts the frame of a ``sync_i`` edge first seen at the
-       edge at which a write of ``arm`` completes, as the specification
-       requires, and the model predicts no frame.
-   * - ``arm_end_commit_apply`` (``dv/tests/arm_end.list``)
-     - The design meets the specification at every write clock. Where the
-       commit applies after the frame's end, the model predicts ``arm``
-       clear, no frame from the later sync and ``FRAME_CTR`` 1, and its
-       output scoreboards then fail on that frame.
 
 Targets and checks
 ------------------
@@ -197,24 +182,17 @@ Targets and checks
        that lowers ``FRAME_COUNT`` and is written less than 6 PFD cycles
        before a frame ends in the output timeline may make that frame or the
        next one the last, and the model takes only the first outcome. No
-       test places a commit there. The model clears ``arm`` at the first
-       edge E after the last counted frame, one clock after the design, and answers
-       reads from the state at their completing edge. It therefore predicts
-       ``arm`` clear for a ``CTRL`` or ``STATUS`` read that completes at E
-       (setup edge E - 2), where the design shows it set as the
-       specification requires, and ``STATUS`` bit 3 clear for reads that
-       complete at E and E + 1, where the design shows it set. The bench
-       compares only bit 0 of ``STATUS`` there. ``arm_read_after_last_frame``
-       fails on the reads of the first kind, and the other tests keep their
-       reads out of that cycle. The model takes a rising edge of ``sync_i``
-       before a ``CTRL`` write that completes at the same edge, so it
-       mispredicts an arm write that meets a pin event, at the end of a frame
-       or anywhere else. It also ignores the ``arm`` bit of a write of
-       ``arm`` and ``commit`` made while ``arm`` is set, so it keeps ``arm``
-       clear when that commit applies after the last counted frame has
-       ended. No test writes a commit that reaches its apply in a frame's last output cycle, where
-       the sequencer keeps it waiting, so that arm of ``imf_seq`` is the one
-       branch of the sequencer that coverage misses. The tests of
+       test places a commit there. A write of ``arm`` and ``commit`` that
+       finds ``arm`` set less than 6 PFD cycles before the end of the last
+       counted frame may apply before or after the arm clear. The model does
+       not know the apply clock, so it leaves ``arm`` uncompared after the
+       frame's end and follows the outcome that the next ``CTRL`` read shows.
+       Without such a read it takes the early apply at the next sync event,
+       and a sync event between the frame's end and a late apply is judged
+       with ``arm`` clear. No test writes a commit that reaches its apply in
+       a frame's last output cycle, where the sequencer keeps it waiting, so
+       that arm of ``imf_seq`` is the one branch of the sequencer that
+       coverage misses. The tests of
        the commit held by a sync in a frame's tail use the pin source. For
        the trigger source only the assertion ``EventBusyKept_A`` in
        ``imf_seq`` checks the same rule, in every run.

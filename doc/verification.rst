@@ -94,19 +94,39 @@ start of lead cycle L toggles at the second edge of L. The model keeps the old
 edge of L + 1 and for a bank write that completes at or before that edge, so
 both are predicted at every clock.
 
-Arming follows the specification. The model clears ``arm`` when it steps the
-first cycle after the last counted frame, before it takes the sync events and
-bus writes of that PFD edge, so it gives events the outcome of the
-specification. Its reads are answered from the state at the completing edge,
-so a read that completes at that first edge shows ``arm`` clear in the model
-and set in the design (see the known issues). A sync
-while a frame is busy sets the sync-during-frame flag whether ``arm`` is set or
-not. A commit that is pending at the end of a lead frame applies 4 PFD cycles
-after that end, and so does an idle commit written less than 4 cycles after
-it. A sync event that a busy frame ignores does not delay that commit. Other
-idle commits apply at once in the model, which is inside the allowed 6
-cycles. A test that has measured the apply clock of the first commit hands
-it to the model, which then predicts every access around it exactly.
+Arming follows the specification. With E the first PFD edge after the last
+output cycle of the last counted frame, the model clears ``arm`` when it steps
+the cycle of E, before it takes the sync events and bus writes of that edge,
+so events get the outcome of the specification. A ``CTRL`` write that
+completes at the edge that sees a rising edge of ``sync_i`` sets or clears
+``arm`` before the model judges the event, and the commit of the same write
+still waits, so the frame runs on the old configuration. ``CTRL`` and
+``STATUS`` reads show ``arm`` and the output-busy bit as they stand after the
+setup edge, two clocks before the read completes. A read that completes at E
+therefore shows ``arm`` set, and reads that complete at E and E + 1 show
+STATUS bit 3 set. STATUS bit 3 is compared whenever a frame has run since
+reset and no frame is pending or running in the lead timeline.
+
+A write of ``arm`` and ``commit`` sets ``arm`` when its commit applies. When
+such a write finds ``arm`` set less than 6 PFD cycles before E, the
+specification lets the apply come before or after the clear at E - 1. The
+model applies the commit at once and keeps both outcomes. From E on it
+compares neither the ``arm`` bit of CTRL nor STATUS bits 0 and 1, and the
+bench hands it the data of every CTRL read. A read set up before E - 1 that
+shows ``commit`` clear means an early apply. A later read that shows ``arm``
+set means an apply after the clear, so the model sets ``arm`` again and counts
+``FRAME_COUNT`` from there. One that shows ``commit`` still set makes the model
+set ``arm`` 6 PFD cycles after the write, unless a later read shows it set
+sooner. A sync event after E that finds the outcome undecided takes the early
+apply, and the model prints a line saying so.
+
+A sync while a frame is busy sets the sync-during-frame flag whether ``arm``
+is set or not. A commit that is pending at the end of a lead frame applies 4
+PFD cycles after that end, and so does an idle commit written less than 4
+cycles after it. A sync event that a busy frame ignores does not delay that
+commit. Other idle commits apply at once in the model, which is inside the
+allowed 6 cycles. A test that has measured the apply clock of the first commit
+hands it to the model, which then predicts every access around it exactly.
 
 Calibration chain
 ~~~~~~~~~~~~~~~~~
@@ -434,11 +454,10 @@ strobes with values that the test counts itself.
        frame, each frame run takes one read of ``CTRL`` or ``STATUS`` whose
        setup edge s is one of the clocks E - 4 to E + 1, taken from the pins.
        Every read completes at s + 2, ``arm`` reads 1 up to s = E - 2 and 0
-       from s = E - 1, and ``STATUS`` reads 0x28 at s = E - 1. The test is
-       listed xfail, because the model answers the reads at s = E - 2 with
-       ``arm`` clear (8 of the 48 reads). The test prints how many reads
-       break the specification's clock, and the xfail would hide such a
-       failure too.
+       from s = E - 1, and ``STATUS`` reads 0x28 at s = E - 1. Every read is
+       also compared with the model, STATUS bits 0 and 3 included. The test
+       prints how many reads break the specification's clock and how many the
+       model mispredicts.
 
 Commit and sync at the end of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -529,12 +548,12 @@ writes were settled as "at or after" the completing edge, and a swap
 requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
-No test of ``commit.list`` is listed as a known issue.
-``arm_read_after_last_frame``, ``arm_end_pin_write`` and
-``arm_end_commit_apply`` are listed as known issues, because the model
-disagrees with the design where the design meets the specification (see
-``known_issues.rst``). Each prints the errors of its own checks apart from
-the model's, and an xfail would hide a failure of those checks too.
+No test of ``commit.list``, ``sync.list`` or ``arm_end.list`` is listed as a
+known issue. ``arm_read_after_last_frame``, ``arm_end_pin_write`` and
+``arm_end_commit_apply`` pass since the model answers reads with the state
+after their setup edge, takes an ``arm`` write before a ``sync_i`` event at
+the same edge, and sets ``arm`` when the commit of an arm-and-commit write
+applies after the arm clear.
 
 What the bench does not check
 -----------------------------
@@ -546,8 +565,13 @@ of its write at a clock that the specification leaves open, so outside
 STATUS, ACTIVE and the tables within 40 clocks of a commit write or within 8
 cycles after a frame that ended with a commit pending. The tests send no sync
 in that window, so a frame started by a sync during the fetch of an idle
-commit is not checked. STATUS bits 1 to 3 and 6 and the counters are compared
-only between frames.
+commit is not checked. STATUS bits 1, 2 and 6 and the counters are compared
+only between frames, and bit 3 also from the end of a frame in the lead
+timeline. After an arm-and-commit write less than 6 PFD cycles before the arm
+clear, the model does not know the apply clock and takes the outcome from the
+next CTRL read, so ``arm`` is not compared until that read. A sync event
+between E and a late apply is judged with ``arm`` clear, and no test places
+one there.
 
 The specification bounds a commit that waits for the end of a frame only
 through ``FRAME_COUNT``. A commit that lowers the count must apply while its
