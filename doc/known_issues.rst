@@ -188,8 +188,8 @@ Targets and checks
        not know the apply clock, so it leaves ``arm`` uncompared after the
        frame's end and follows the outcome that the next ``CTRL`` read shows.
        Without such a read it takes the early apply at the next sync event,
-       and a sync event between the frame's end and a late apply is judged
-       with ``arm`` clear. No test writes a commit that reaches its apply in
+       which is wrong for a sync event after a late apply. No test places
+       one there. No test writes a commit that reaches its apply in
        a frame's last output cycle, where the sequencer keeps it waiting, so
        that arm of ``imf_seq`` is the one branch of the sequencer that
        coverage misses. The tests of

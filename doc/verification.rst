@@ -549,11 +549,7 @@ requested in a chirp-start cycle now waits for the following chirp, so
 ``apb_random``, ``pd_banks``, ``write_timing`` and ``pd_swap_start`` pass.
 
 No test of ``commit.list``, ``sync.list`` or ``arm_end.list`` is listed as a
-known issue. ``arm_read_after_last_frame``, ``arm_end_pin_write`` and
-``arm_end_commit_apply`` pass since the model answers reads with the state
-after their setup edge, takes an ``arm`` write before a ``sync_i`` event at
-the same edge, and sets ``arm`` when the commit of an arm-and-commit write
-applies after the arm clear.
+known issue.
 
 What the bench does not check
 -----------------------------
@@ -570,8 +566,8 @@ only between frames, and bit 3 also from the end of a frame in the lead
 timeline. After an arm-and-commit write less than 6 PFD cycles before the arm
 clear, the model does not know the apply clock and takes the outcome from the
 next CTRL read, so ``arm`` is not compared until that read. A sync event
-between E and a late apply is judged with ``arm`` clear, and no test places
-one there.
+after a late apply and before that read is judged as if the commit had
+applied early, and no test places one there.
 
 The specification bounds a commit that waits for the end of a frame only
 through ``FRAME_COUNT``. A commit that lowers the count must apply while its
