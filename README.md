@@ -1,6 +1,6 @@
 # Imphal-FMCW
 
-Version 1.2.1
+Version 1.2.2
 
 Imphal-FMCW holds three blocks for a 76 to 81 GHz imaging radar, in
 SystemVerilog for ASAP7 at 480 MHz, each with its own 32-bit APB4 register
@@ -277,8 +277,8 @@ interference block with `TOP=imf_ifm_top` and the cascade engine with
 
 ### Chirp synthesizer controller
 
-The synthesis, layout and sign-off rows were measured on the release 1.2.1 RTL.
-Of the units alone, `imf_seq` was synthesized again on it, and the figures of
+The synthesis, layout and sign-off rows were measured on the release 1.2.1 RTL,
+which release 1.2.2 keeps unchanged. Of the units alone, `imf_seq` was synthesized again on it, and the figures of
 the other units, whose RTL has not changed, come from release 1.2.
 
 | Figure | Target | Result | Make target |
@@ -362,7 +362,7 @@ recommended settings (the reset values).
 | Routed netlist runs a test, leaves reset known | pass | `smoke` passes, and `reset_midrun` leaves every output known after each of 3 reset releases (0 unknowns in 25,361 clocks) | `gatesim-routed TOP=imf_cpc_top` |
 
 The engine's synthesis, layout and sign-off rows were measured on the release
-1.2.1 RTL. Of its units alone, `imf_cpc_ctrl` and `imf_cpc_track` were
+1.2.1 RTL, which release 1.2.2 keeps unchanged. Of its units alone, `imf_cpc_ctrl` and `imf_cpc_track` were
 synthesized again on it, and the figures of the other three, whose RTL has not
 changed, come from release 1.2.
 
