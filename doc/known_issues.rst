@@ -112,11 +112,11 @@ Targets and checks
        not find the invariant that ties the two counters (see
        ``dv/mutants/README.rst``).
    * - CI time
-     - ``.ci/run`` on a clean clone with an empty environment took 16
-       minutes 53 s on the 8 cores of this machine. Held to 2 cores it took
+     - ``.ci/run`` on a clean clone with an empty environment took 18
+       minutes 48 s on the 8 cores of this machine. Held to 2 cores it took
        47 minutes 7 s on release 1.2, sharing the machine with another run
-       for its first 19 minutes, and was not timed again. The coverage build leaves
-       out runs that add no counted point (12 seeds of ``random_regress``
+       for its first 19 minutes, and was not timed again. The coverage build
+       leaves out runs that add no counted point (12 seeds of ``random_regress``
        and the engine's scene tests), which ``verification.rst`` justifies
        point by point for today's stimulus. A change of that stimulus needs
        the comparison again.
@@ -189,13 +189,10 @@ Targets and checks
        frame's end and follows the outcome that the next ``CTRL`` read shows.
        Without such a read it takes the early apply at the next sync event,
        which is wrong for a sync event after a late apply. No test places
-       one there. No test writes a commit that reaches its apply in
-       a frame's last output cycle, where the sequencer keeps it waiting, so
-       that arm of ``imf_seq`` is the one branch of the sequencer that
-       coverage misses. The tests of
-       the commit held by a sync in a frame's tail use the pin source. For
-       the trigger source only the assertion ``EventBusyKept_A`` in
-       ``imf_seq`` checks the same rule, in every run.
+       one there. The tests of the commit held by a sync in a frame's tail
+       use the pin source. For the trigger source only the assertion
+       ``EventBusyKept_A`` in ``imf_seq`` checks the same rule, in every
+       run.
    * - Reset crossing between the blocks
      - The engine's crossing outputs change only at clock edges, and it
        takes ``frame_start_i`` in one flop. Simulation has no setup and hold

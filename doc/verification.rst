@@ -1180,7 +1180,7 @@ other lists miss.
      - 99.0 % (1,294 of 1,307)
    * - Branches of the chirp controller's files of ``rtl/``
      - 90 %
-     - 99.7 % (658 of 660)
+     - 99.8 % (659 of 660)
    * - Cover points of ``rtl/``
      - every one
      - 2 of 2
@@ -1213,9 +1213,11 @@ reachable point that shares its line with an unreachable one goes with it.
        is clear in the clock after it applies, and a pass of at most 255
        chirps of 65,535 cycles cannot fill the 24-bit sample counts
 
-The two missed branches are the ``cond_then`` arm at line 529 of
-``imf_cal.sv`` and the arm of ``imf_seq.sv`` that keeps a commit waiting
-through a frame's last output cycle, which no test places a commit in.
+The missed branch is the ``cond_then`` arm at line 529 of ``imf_cal.sv``.
+The arm of ``imf_seq.sv`` that keeps a commit waiting through a frame's last
+output cycle is hit. By their apply clocks the late writes of
+``arm_end_commit_apply`` reach it, which was not confirmed by a coverage run
+of that test alone.
 
 Some unreachable lines are left in the figures because their text is the
 same as a reachable line's: the default arm's ``bus_done`` in ``imf_pd`` and

@@ -249,8 +249,8 @@ other runs add no point that the coverage check counts
 
 | CI figure | Target | Result | Make target |
 |---|---|---|---|
-| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | met: 16 minutes 53 s on all 8 cores, 616 passed, 0 failed; the longest stages were `coverage-cpc` (16.9 minutes) and `test` (16.4) | `ci` |
-| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | met on release 1.2: 47 minutes 7 s, 582 passed, 0 failed, sharing the machine with a 6-core run for its first 19 minutes; not measured again on release 1.2.1 | `ci` |
+| `.ci/run` on a clean clone, empty `HOME`, 8 cores | 30 minutes | met: 18 minutes 48 s on all 8 cores, 624 passed, 0 failed; the longest stages were `test` (18.8 minutes) and `coverage-cpc` (18.3) | `ci` |
+| `.ci/run` held to 2 cores (`taskset -c 0,1`) | 90 minutes, CI's limit is 120 | met on release 1.2: 47 minutes 7 s, 582 passed, 0 failed, sharing the machine with a 6-core run for its first 19 minutes; not measured again on releases 1.2.1 and 1.2.2 | `ci` |
 
 `synth`, `equiv`, `gatesim`, `pnr` and `gatesim-routed` build the chirp
 controller, the interference block with `TOP=imf_ifm_top`, or the cascade
@@ -290,7 +290,7 @@ the other units, whose RTL has not changed, come from release 1.2.
 | MASH noise slope | 60 dB/decade within 3 dB, f_pfd/2000 to f_pfd/20 | 60.17 dB/decade, worst deviation 0.86 dB | `test` (`unit/mash/mash`) |
 | Modulus and FCW against the model | bit-exact on every PFD cycle | bit-exact in every top-level test, calibration runs included, and in 11 seeds of 128 random frames each | `test` |
 | Line coverage of its RTL | 90% | 99.0% (1,294 of 1,307) | `coverage` |
-| Branch coverage of its RTL | 90% | 99.7% (658 of 660) | `coverage` |
+| Branch coverage of its RTL | 90% | 99.8% (659 of 660) | `coverage` |
 | Cover points | every cover point of its RTL and every covergroup bin of the test plan | 2 of 2 in its RTL, 142 of 142 covergroup bins | `coverage` |
 | Mutants | 30, at most 2 not killed | 29 killed, 1 proved equivalent | `mutants` |
 | Proofs | the properties in `formal/` | 7 of 7 proved: 6 by k-induction, the APB handshake to a bound of 16 clocks | `formal` |
