@@ -433,7 +433,7 @@ task automatic sync_arm_read_case(logic [ApbAddrW-1:0] addr, int offset, int uns
   spec_ok = value[0] === arm_expected;
   if (addr == RegStatus && offset == -1) spec_ok = value === 32'h28;
   model_ok = ((value ^ apb_pred_rdata) & apb_pred_rmask) == 0;
-  $display("  PROBE %s count %0d %s s=E%s value 0x%02h done=E%s model 0x%02h mask 0x%02h %s %s",
+  $display("  read %s count %0d %s s=E%s value 0x%02h done=E%s model 0x%02h mask 0x%02h %s %s",
            trigger_source ? "trigger" : "pin", count, addr == RegCtrl ? "CTRL" : "STATUS",
            signed_text(offset), value, signed_text(longint'(sync_done_clk) - longint'(edge_e)),
            apb_pred_rdata, apb_pred_rmask, spec_ok ? "spec-pass" : "spec-FAIL",
