@@ -599,16 +599,21 @@ package imf_model_pkg;
       arm = 1;
     endfunction
 
+    // A write that clears arm also drops an arm waiting for a commit
+    function void disarm();
+      arm = 0;
+      arm_after_commit = 0;
+      arm_clear_cycle = -1;
+      arm_open = 0;
+    endfunction
+
     // Arm as a CTRL write that completes at this edge leaves it, taken before a sync_i event
     // at the same edge. The commit of that write still waits, so the event's frame runs on the
     // old configuration.
     function void arm_write_first(bit [15:0] paddr, bit [31:0] wdata, bit [3:0] strb);
       if ({paddr[15:2], 2'b00} != RegCtrl || !strb[0]) return;
       if (!wdata[0]) begin
-        arm = 0;
-        arm_after_commit = 0;
-        arm_clear_cycle = -1;
-        arm_open = 0;
+        disarm();
       end else if (!wdata[2] && config_valid) begin
         set_arm();
       end
@@ -1744,12 +1749,7 @@ package imf_model_pkg;
       end else if (new_arm) begin
         set_arm();
       end
-      if (!new_arm) begin
-        arm = 0;
-        arm_after_commit = 0;
-        arm_clear_cycle = -1;
-        arm_open = 0;
-      end
+      if (!new_arm) disarm();
       if (wdata[3] && sync_src) sync_event(cycle);
     endfunction
 
