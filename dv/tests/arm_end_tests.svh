@@ -36,12 +36,6 @@ function automatic bit arm_end_same(arm_end_outcome_t a, arm_end_outcome_t b);
       a.arm_after == b.arm_after && a.flag == b.flag && a.frames == b.frames;
 endfunction
 
-// Give the clock of an edge of a PFD cycle, at a negedge
-function automatic longint arm_end_edge_clk(longint cycle, int unsigned edge_in_cycle);
-  return longint'(pfd_edge_clk) + (cycle - current_cycle) * longint'(ClocksPerPfd) +
-      longint'(edge_in_cycle);
-endfunction
-
 // Read the DUT and the model's predictions after an event, counting chirp starts after a cycle
 task automatic arm_end_observe(input longint after_cycle, input longint event_cycle,
                              output arm_end_outcome_t seen, output arm_end_outcome_t predicted);
@@ -103,12 +97,6 @@ task automatic arm_end_summary(string test);
   foreach (arm_end_rows[i]) $display("  %s", arm_end_rows[i]);
 endtask
 
-// Name an edge relative to E, the first edge after the last output cycle of the frame
-function automatic string arm_end_edge_name(int offset);
-  if (offset == 0) return "E";
-  return (offset < 0) ? $sformatf("E - %0d", -offset) : $sformatf("E + %0d", offset);
-endfunction
-
 // Give the cycle and the edge of a clock offset from E
 function automatic longint arm_end_cycle_of(longint end_cycle, int offset);
   int clocks;
@@ -135,7 +123,7 @@ task automatic arm_end_trigger_case(logic [31:0] ctrl, int offset);
   sync_trigger(sync_cycle);
   end_cycle = sync_frame_end(sync_cycle);
   cycle = arm_end_cycle_of(end_cycle, offset);
-  what = $sformatf("write 0x%0h at %s (edge %0d of cycle P + %0d)", ctrl, arm_end_edge_name(offset),
+  what = $sformatf("write 0x%0h at %s (edge %0d of cycle P + %0d)", ctrl, sync_edge_name(offset),
                    arm_end_phase_of(offset), cycle - sync_cycle);
 
   // Write at the edge
@@ -181,7 +169,7 @@ task automatic arm_end_pin_case(int write_offset);
   end_cycle = sync_frame_end(sync_cycle);
   event_cycle = end_cycle + 1;
   what = $sformatf("arm write 0x1 at %s, sync_i first seen at E (edge 0 of cycle P + %0d)",
-                   arm_end_edge_name(write_offset), event_cycle - sync_cycle);
+                   sync_edge_name(write_offset), event_cycle - sync_cycle);
 
   // Raise sync_i and write arm
   fork
@@ -225,8 +213,7 @@ task automatic arm_end_test_pin_write();
   arm_end_pin_case(1);
   arm_end_summary("arm end pin write");
 endtask
-// Sync to first chirp, and the lead before E from which a write has one outcome
-localparam int unsigned ArmEndSyncLatency = 12;
+// Lead before E from which a write has one outcome
 localparam int ArmEndSafeClocks = 6 * ClocksPerPfd;
 
 // Last CTRL read of the apply search, in clocks after E
@@ -269,12 +256,8 @@ endtask
 // Read CTRL so that it completes at a chosen clock
 task automatic arm_end_read_ctrl_at(input longint clock, output logic [31:0] value,
                                     output bit placed);
-  while (longint'(clk_count) < clock - 3) @(negedge clk);
-  placed = longint'(clk_count) == clock - 3;
-  if (!placed) return;
-  apb_setup_now = 1'b1;
-  apb_read(RegCtrl, value);
-  if (longint'(apb_last_clk) != clock)
+  sync_read_at_setup(RegCtrl, clock - 2, value, placed);
+  if (placed && longint'(apb_last_clk) != clock)
     arm_end_fail($sformatf("CTRL read completed at clock %0d, aimed at %0d", apb_last_clk, clock));
 endtask
 
@@ -305,7 +288,7 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   string what;
   string reads;
   string start_text;
-  what = $sformatf("0x5 written at %s", arm_end_edge_name(offset));
+  what = $sformatf("0x5 written at %s", sync_edge_name(offset));
   checks_before = arm_end_check_errors;
   bus_before = apb_errors;
   outputs_before = arm_end_output_mismatches();
@@ -316,7 +299,7 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   // Search the apply clock
   for (int read_offset = first_read; read_offset <= ArmEndLastRead; read_offset++) begin
     arm_end_commit_setup(sync_cycle, end_cycle);
-    e_clk = arm_end_edge_clk(end_cycle + 1, 0);
+    e_clk = sync_edge_clk(end_cycle + 1, 0);
     arm_end_commit_write(end_cycle, offset);
     if (longint'(apb_last_clk) != e_clk + offset)
       arm_end_fail($sformatf("%s: write completed at clock %0d, aimed at %0d", what, apb_last_clk,
@@ -325,22 +308,22 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
     runs++;
     if (!placed) begin
       arm_end_fail($sformatf("%s: CTRL read at %s could not be placed", what,
-                             arm_end_edge_name(read_offset)));
+                             sync_edge_name(read_offset)));
       break;
     end
     reads = {reads, $sformatf(" %0h", value[2:0])};
     if (value[2] === 1'b0) begin
       if (read_offset == first_read)
         arm_end_fail($sformatf("%s: commit already applied at the first read, at %s", what,
-                               arm_end_edge_name(read_offset)));
+                               sync_edge_name(read_offset)));
       else apply_offset = read_offset - 1;
       break;
     end
     if (read_offset == ArmEndLastRead)
       arm_end_fail($sformatf("%s: commit still pending at %s", what,
-                             arm_end_edge_name(ArmEndLastRead)));
+                             sync_edge_name(ArmEndLastRead)));
   end
-  $display("  %s: CTRL reads from %s in %0d runs:%s", what, arm_end_edge_name(first_read), runs,
+  $display("  %s: CTRL reads from %s in %0d runs:%s", what, sync_edge_name(first_read), runs,
            reads);
   if (apply_offset == -1000) begin
     arm_end_rows.push_back($sformatf("%s: apply clock not measured", what));
@@ -352,13 +335,13 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   // Check the apply clock and arm at the apply
   if (offset <= -ArmEndSafeClocks && apply_offset >= -1)
     arm_end_fail($sformatf("%s: applied at %s, expected before E - 1", what,
-                           arm_end_edge_name(int'(apply_offset))));
+                           sync_edge_name(int'(apply_offset))));
   if (late && arm_at_apply !== 1'b1)
     arm_end_fail($sformatf("%s: applied at %s, then CTRL.arm reads 0", what,
-                           arm_end_edge_name(int'(apply_offset))));
+                           sync_edge_name(int'(apply_offset))));
   if (!late && apply_offset < -1 && arm_at_apply !== 1'b1)
     arm_end_fail($sformatf("%s: applied at %s, then CTRL.arm reads 0 before the frame ends",
-                           what, arm_end_edge_name(int'(apply_offset))));
+                           what, sync_edge_name(int'(apply_offset))));
 
   // Read arm after the frame
   while (current_cycle < end_cycle + 8) wait_pfd(1);
@@ -366,12 +349,12 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   arm_after = value[0];
   if (arm_after !== late)
     arm_end_fail($sformatf("%s: applied at %s, CTRL.arm reads %b after the frame, expected %b",
-                           what, arm_end_edge_name(int'(apply_offset)), arm_after, late));
+                           what, sync_edge_name(int'(apply_offset)), arm_after, late));
 
   // Send a later sync and let a frame it starts run out
   late_sync = current_cycle + 4;
   sync_at(late_sync, 0);
-  while (current_cycle < late_sync + ArmEndSyncLatency + SyncChirpCycles + 20) wait_pfd(1);
+  while (current_cycle < late_sync + SyncToChirp + SyncChirpCycles + 20) wait_pfd(1);
   sync_expect_start("counted frame", sync_cycle);
   late_starts = 0;
   late_start = -1;
@@ -391,9 +374,9 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   apb_read(RegFrameCtr, frames);
 
   // Check the later sync's outcome
-  if (late && (late_starts != 1 || late_start != late_sync + ArmEndSyncLatency))
+  if (late && (late_starts != 1 || late_start != late_sync + SyncToChirp))
     arm_end_fail($sformatf("%s: later sync in cycle S: %s, expected one in cycle S + %0d", what,
-                           start_text, ArmEndSyncLatency));
+                           start_text, SyncToChirp));
   if (!late && late_starts != 0)
     arm_end_fail($sformatf("%s: later sync in cycle S: %s, expected no frame", what, start_text));
   if (arm_last !== 1'b0)
@@ -409,7 +392,7 @@ task automatic arm_end_apply_case(input int offset, input int first_read);
   arm_end_rows.push_back($sformatf(
                          "%s: applied at %s, arm %b then %b, later sync %s, arm %b, flag %b, FRAME_CTR %0d: %s, bench %0d bus and %0d output mismatches",
                          what,
-                         arm_end_edge_name(int'(apply_offset)),
+                         sync_edge_name(int'(apply_offset)),
                          arm_at_apply,
                          arm_after,
                          start_text,

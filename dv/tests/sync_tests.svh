@@ -358,19 +358,26 @@ always @(posedge clk) begin
   if (done) sync_done_clk = clk_count;
 end
 
-// Start a read whose setup edge is the chosen clock
-task automatic sync_read_at_clock(input logic [ApbAddrW-1:0] addr, input longint unsigned setup,
-                                  output logic [31:0] value);
-  @(negedge clk);
-  while (clk_count + 1 < setup) @(negedge clk);
-  if (clk_count + 1 != setup) tb_error($sformatf("read setup edge %0d already passed", setup));
+// Start a read whose setup edge is a chosen clock, unless that edge has passed
+task automatic sync_read_at_setup(input logic [ApbAddrW-1:0] addr, input longint setup,
+                                  output logic [31:0] value, output bit placed);
+  while (longint'(clk_count) + 1 < setup) @(negedge clk);
+  placed = longint'(clk_count) + 1 == setup;
+  if (!placed) return;
   apb_setup_now = 1'b1;
   apb_read(addr, value);
 endtask
 
-// Offset from E with its sign
-function automatic string signed_text(longint offset);
-  return offset < 0 ? $sformatf("-%0d", -offset) : $sformatf("+%0d", offset);
+// Give the clock of an edge of a PFD cycle, at a negedge
+function automatic longint sync_edge_clk(longint cycle, int unsigned edge_in_cycle);
+  return longint'(pfd_edge_clk) + (cycle - current_cycle) * longint'(ClocksPerPfd) +
+      longint'(edge_in_cycle);
+endfunction
+
+// Name an edge by its offset from E, the first edge after the last output cycle of a frame
+function automatic string sync_edge_name(longint offset);
+  if (offset == 0) return "E";
+  return (offset < 0) ? $sformatf("E - %0d", -offset) : $sformatf("E + %0d", offset);
 endfunction
 
 // Spec failures and reads that disagree with the model, over all runs
@@ -389,6 +396,7 @@ task automatic sync_arm_read_case(logic [ApbAddrW-1:0] addr, int offset, int uns
   bit arm_expected;
   bit spec_ok;
   bit model_ok;
+  bit placed;
   string what;
   sync_fresh_start(count);
 
@@ -412,12 +420,15 @@ task automatic sync_arm_read_case(logic [ApbAddrW-1:0] addr, int offset, int uns
 
   // Place E at the PFD edge of the cycle after the last output cycle
   @(negedge clk);
-  edge_e = pfd_edge_clk + ClocksPerPfd * longint'(end_cycle + 1 - current_cycle);
+  edge_e = sync_edge_clk(end_cycle + 1, 0);
   setup = longint'(edge_e) + offset;
-  sync_read_at_clock(addr, setup, value);
-
-  what = $sformatf("%s, FRAME_COUNT %0d, %s read at s = E%s", trigger_source ? "trigger" : "pin",
-                   count, addr == RegCtrl ? "CTRL" : "STATUS", signed_text(offset));
+  what = $sformatf("%s, FRAME_COUNT %0d, %s read at s = %s", trigger_source ? "trigger" : "pin",
+                   count, addr == RegCtrl ? "CTRL" : "STATUS", sync_edge_name(offset));
+  sync_read_at_setup(addr, setup, value, placed);
+  if (!placed) begin
+    tb_error($sformatf("%s: setup edge %0d already passed", what, setup));
+    return;
+  end
 
   // Check the edges on the pins
   if (sync_setup_clk != setup)
@@ -433,9 +444,10 @@ task automatic sync_arm_read_case(logic [ApbAddrW-1:0] addr, int offset, int uns
   spec_ok = value[0] === arm_expected;
   if (addr == RegStatus && offset == -1) spec_ok = value === 32'h28;
   model_ok = ((value ^ apb_pred_rdata) & apb_pred_rmask) == 0;
-  $display("  read %s count %0d %s s=E%s value 0x%02h done=E%s model 0x%02h mask 0x%02h %s %s",
+  $display("  read %s count %0d %s s=%s value 0x%02h done=%s model 0x%02h mask 0x%02h %s %s",
            trigger_source ? "trigger" : "pin", count, addr == RegCtrl ? "CTRL" : "STATUS",
-           signed_text(offset), value, signed_text(longint'(sync_done_clk) - longint'(edge_e)),
+           sync_edge_name(offset), value,
+           sync_edge_name(longint'(sync_done_clk) - longint'(edge_e)),
            apb_pred_rdata, apb_pred_rmask, spec_ok ? "spec-pass" : "spec-FAIL",
            model_ok ? "model-agrees" : "model-MISPREDICTS");
   if (!model_ok) sync_model_misses++;
